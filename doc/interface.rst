@@ -1,0 +1,252 @@
+Ondangwa-NTT interface
+======================
+
+The engine is one clock domain (``clk_i``) with one asynchronous active-low
+reset (``rst_ni``). Software places jobs in descriptor rings in memory, rings a
+doorbell through the AXI4-Lite registers, and reads completion records from a
+completion ring. Every operand and result moves through the AXI4 manager.
+
+Builds
+------
+
+Both builds share every port and register. They differ in the values below,
+which software reads from the ``BUILD`` register.
+
+================================  ============  ==============
+parameter                         small         large
+================================  ============  ==============
+butterflies B                     1             4
+ring dimension n                  256, 512      256, 512, 1024
+modulus p                         odd, < 2^24   odd, < 2^31
+Montgomery R                      2^24          2^31
+AXI4 manager data width           64            128
+polynomial slots                  6             8
+================================  ============  ==============
+
+Ports
+-----
+
+===========================  =====  ==========================================
+port                         dir    description
+===========================  =====  ==========================================
+``clk_i``                    in     clock, 400 MHz target
+``rst_ni``                   in     asynchronous reset, active low
+``s_axil_*``                 --     AXI4-Lite subordinate, 12-bit address, 32-bit data
+``m_axi_*``                  --     AXI4 manager, 64-bit address, ID width 4
+``entropy_valid_i``          in     entropy word valid
+``entropy_ready_o``          out    entropy word taken
+``entropy_data_i[31:0]``     in     entropy word
+``irq_o``                    out    level interrupt
+===========================  =====  ==========================================
+
+The AXI4 manager uses ID 0 for every transaction, INCR bursts of at most 16
+beats that never cross a 4 KB boundary, full-width beats (``AxSIZE`` equal to
+the data width), ``AxCACHE`` = 0011 and ``AxPROT`` = 000. It keeps at most four
+reads and four writes outstanding. It never issues a narrow or a WRAP burst.
+
+While ``rst_ni`` is low every valid and ready output is low and ``irq_o`` is
+low. After reset every register holds its reset value, every slot and both
+parameter sets are invalid, and no transaction is outstanding on either bus.
+
+Reset and the attached AXI4 port
+--------------------------------
+
+``rst_ni`` abandons every AXI4 transaction without finishing it. The engine
+may therefore be reset alone only when it is idle on the manager port. Software
+sets ``CTRL.STOP``, waits for ``STATUS.STOPPED`` (no job running and no AXI4
+transaction outstanding), and then resets. A reset with transactions
+outstanding must reset the interconnect or subordinate attached to the manager
+port in the same cycle, or later responses of the abandoned transactions will
+be taken as responses to new ones.
+
+Registers
+---------
+
+All registers are 32 bits wide. Reads of unmapped offsets return 0 with OKAY;
+writes to them are ignored. Partial writes (``WSTRB`` not all ones) update
+only the enabled bytes. The register header ``sw/include/ond_regs.h`` gives
+the same offsets and fields.
+
+==========  ================  ======  ===========  ================================================
+offset      name              access  reset        fields
+==========  ================  ======  ===========  ================================================
+0x000       ID                RO      0x4F4E5454   constant
+0x004       BUILD             RO      build         [3:0] B, [7:4] max log2 n, [15:8] W, [19:16] slots, [27:20] AXI data width / 8
+0x008       CTRL              RW      0            [0] STOP: take no new job; [1] CLEAR_FATAL, reads 0
+0x00C       STATUS            RO      0x1          [0] IDLE, [1] STOPPED, [2] FATAL
+0x010       IRQ_STATUS        W1C     0            [0] RECORD, [1] HALT, [2] FATAL
+0x014       IRQ_ENABLE        RW      0            same bits as IRQ_STATUS
+0x020       CPL_BASE_LO       RW      0            completion ring base, bits 31:4 (bits 3:0 read 0)
+0x024       CPL_BASE_HI       RW      0            completion ring base, bits 63:32
+0x028       CPL_SIZE          RW      0            [3:0] log2 of the entry count
+0x02C       CPL_PROD          RO      0            [15:0] records written, free running
+0x030       CPL_CONS          RW      0            [15:0] records read by software, free running
+0x040       JOB_COUNT         RO      0            records written
+0x044       FAULT_COUNT       RO      0            attempts ended by a detector
+0x048       ECC_COUNT         RO      0            single ECC errors corrected
+0x050-05C   FATAL_RECORD0-3   RO      0            the record whose write failed, words 0 to 3
+0x100+32r   RING_BASE_LO      RW      0            ring r base, bits 31:7 (bits 6:0 read 0)
+0x104+32r   RING_BASE_HI      RW      0            ring r base, bits 63:32
+0x108+32r   RING_SIZE         RW      0            [3:0] log2 of the entry count
+0x10C+32r   RING_PROD         RW      0            [15:0] descriptors written by software, free running
+0x110+32r   RING_CONS         RO      0            [15:0] descriptors finished by the engine, free running
+0x114+32r   RING_CTRL         RW      0            [0] ENABLE, [1] HALT_ON_ERROR, [2] RETRY
+0x118+32r   RING_MASK         RW      0x3FF        [7:0] slots, [9:8] parameter sets the ring's jobs may use
+0x11C+32r   RING_STATUS       W1C     0            [0] HALTED: writing 1 clears the halt
+==========  ================  ======  ===========  ================================================
+
+``STATUS.IDLE`` is set when no job runs and no AXI4 transaction is
+outstanding. ``STATUS.STOPPED`` is ``CTRL.STOP`` and ``STATUS.IDLE``
+together. ``irq_o`` is the OR of the bits of ``IRQ_STATUS`` enabled in
+``IRQ_ENABLE``. ``IRQ_STATUS.RECORD`` is set when a record is written,
+``HALT`` when a ring halts and ``FATAL`` when a record write fails.
+
+Rings
+-----
+
+Ring r holds 2^RING_SIZE descriptors of 128 bytes. Descriptor index i sits at
+``RING_BASE + (i mod 2^RING_SIZE) * 128``. The ring holds work while
+``RING_PROD != RING_CONS``; software must keep ``RING_PROD - RING_CONS`` at
+most 2^RING_SIZE (modulo 2^16). The completion ring works the same way with
+16-byte records at ``CPL_BASE + (i mod 2^CPL_SIZE) * 16``; the engine writes
+a record only while ``CPL_PROD - CPL_CONS`` is below 2^CPL_SIZE, and waits
+otherwise.
+
+At each job boundary the engine serves the next enabled, non-halted ring with
+work after the ring it served last (round robin over 0 to 3). It prefetches
+that ring's next descriptor while the current job runs. A job is started only
+with its completion entries reserved: one, or two on a ring with ``RETRY``
+set.
+
+Where requests meet, the outcome is as follows.
+
+- Clearing ``RING_CTRL.ENABLE``, a halt of the ring, and a write to
+  ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` discard a descriptor of
+  that ring that has been fetched but not started. It is fetched again when the
+  ring is next served. A job already started finishes.
+- ``RING_CONS`` advances when the write response of a job's final record
+  arrives, whatever its response code. A descriptor therefore runs at most once.
+- A write to ``RING_PROD`` in the same cycle as the engine reads it takes
+  effect for the next job boundary.
+- ``CPL_CONS`` written in the same cycle as a record's reservation is seen in
+  the next cycle; the engine only ever waits longer for it.
+
+Descriptor
+----------
+
+A descriptor is 128 bytes: a 16-byte header and seven 16-byte command slots,
+command c at byte 16 + 16c. Words are little-endian. Reserved fields are
+ignored.
+
+Header word 0: [15:0] TAG, [18:16] COUNT (commands, 1 to 7), [20] SET (the
+parameter set of the job). Words 1 to 3 are reserved.
+
+Command word 0:
+
+========  =======  ==========================================================
+bits      field    meaning
+========  =======  ==========================================================
+3:0       OPCODE   see below
+6:4       DST      destination slot
+10:8      SRC_A    first source slot
+14:12     SRC_B    second source slot
+21:16     WIDTH    bits per coefficient in memory, 12 to 32 (LOAD, STORE)
+24        DOMAIN   0 COEF, 1 NTT (LOAD, STORE)
+25        ORDER    0 natural, 1 bit-reversed (LOAD, STORE of NTT data)
+28        SET      target parameter set (PARAM)
+========  =======  ==========================================================
+
+Word 1 is reserved. Words 2 and 3 hold the 64-bit byte address of the
+operand in memory (LOAD, STORE, PARAM).
+
+======  ======  ===============  ========================================================
+code    name    slots            operation (n and p of the job's set)
+======  ======  ===============  ========================================================
+0x1     LOAD    DST              DST = n coefficients from memory
+0x2     STORE   SRC_A            memory = n coefficients of SRC_A
+0x3     NTT     SRC_A, DST       DST = forward NTT of SRC_A (COEF to NTT)
+0x4     INTT    SRC_A, DST       DST = inverse NTT of SRC_A (NTT to COEF)
+0x5     PMUL    SRC_A, SRC_B     DST = SRC_A * SRC_B pointwise (NTT)
+0x6     PMAC    SRC_A, SRC_B     DST = DST + SRC_A * SRC_B pointwise (NTT)
+0x7     ADD     SRC_A, SRC_B     DST = SRC_A + SRC_B (same domain)
+0x8     SUB     SRC_A, SRC_B     DST = SRC_A - SRC_B (same domain)
+0x9     PARAM   none             parameter set SET from the 16-byte block at the address
+======  ======  ===============  ========================================================
+
+Any source may equal the destination or the other source. Coefficients are
+packed LSB first at WIDTH bits each from the command's byte address, which
+may be any byte address; a STORE leaves the bits of the first and last bytes
+outside its coefficients unchanged. COEF data is in natural order. NTT-domain
+data in natural order holds a(psi^(2i+1)) at index i; in bit-reversed order
+index i holds a(psi^(2 brv(i)+1)).
+
+The PARAM block holds four 32-bit words: p, psi (a primitive 2n-th root of
+unity mod p, in normal form), log2 n, and -p^-1 mod R. The set is invalid from
+the start of the PARAM command until every check passes: p odd, below the
+build's limit, p = 1 mod 2n, psi^n = -1 and the Montgomery constant right.
+A PARAM invalidates every slot tagged with its set. A job that holds a PARAM
+holds nothing else.
+
+Each slot has a tag (valid, domain, set). A command that reads an invalid
+slot or a slot of another set ends the job with a slot error; reading a slot
+of the wrong domain ends it with a domain error. Writing a slot sets its tag.
+
+Completion record
+-----------------
+
+=====  ======  ==================================================================
+word   bits    field
+=====  ======  ==================================================================
+0      7:0     ERROR, 0 for success (codes below)
+0      11:8    DETECTOR, the first detector that fired (codes below)
+0      14:12   COMMAND, index of the command that failed
+0      15      PARTIAL: the destination of a STORE was partly written
+0      17:16   RING
+0      18      ATTEMPT, 0 first, 1 retry
+1      15:0    INDEX, the descriptor index in its ring
+1      31:16   TAG, from the header
+2      7:0     slots invalidated and scrubbed
+2      9:8     parameter sets invalidated
+2      31:16   single ECC errors corrected during the job
+3      31:0    clock cycles from the job's start to its end
+=====  ======  ==================================================================
+
+=====  ===============  ==========================================================
+code   name             cause
+=====  ===============  ==========================================================
+0x00   OK
+0x01   DESCRIPTOR       COUNT 0, bad opcode or field, PARAM with other commands,
+                        COEF with bit-reversed order, STORE WIDTH below the bit
+                        length of p, WIDTH outside 12 to 32
+0x02   SLOT             source slot invalid, of another set, or outside the build
+0x03   DOMAIN           source slot of the wrong domain
+0x04   SET_INVALID      the job's parameter set is invalid
+0x05   OPERAND          a loaded coefficient is not below p
+0x06   PERMISSION       slot or set outside the ring's mask
+0x07   SLVERR           SLVERR on a load or store
+0x08   DECERR           DECERR on a load or store
+0x09   FAULT            a detector fired (see DETECTOR)
+0x0A   FETCH_SLVERR     SLVERR on the descriptor fetch; the ring halts
+0x0B   FETCH_DECERR     DECERR on the descriptor fetch; the ring halts
+0x0C   PARAM_CHECK      a PARAM block failed its checks
+=====  ===============  ==========================================================
+
+=====  ===============  ==========================================================
+code   detector
+=====  ===============  ==========================================================
+0      none
+1      double ECC error in the scratchpad
+2      double ECC error in the twiddle store
+3      residue mismatch
+4      address or control copy mismatch
+5      command word parity
+6      DMA duplicate mismatch
+7      evaluation check failed
+=====  ===============  ==========================================================
+
+A job that ends in any error invalidates and zeroes every slot that it names
+as a destination before the next job starts, so a half-written slot is never
+read as valid. A ring with ``HALT_ON_ERROR`` halts after any error record.
+A job that ended with FAULT is run once more, with a new secret, if its ring
+has ``RETRY`` set and the fault did not damage a resident source or a
+parameter set. Every attempt writes its own record.

@@ -1,0 +1,77 @@
+// AXI4 manager: descriptor fetch, operand loads and stores, record writes
+module ond_dma
+  import ond_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  // AXI4 manager
+  output logic [AxiIdWidth-1:0]        m_axi_awid_o,
+  output addr_t                        m_axi_awaddr_o,
+  output logic [7:0]                   m_axi_awlen_o,
+  output logic [2:0]                   m_axi_awsize_o,
+  output logic [1:0]                   m_axi_awburst_o,
+  output logic [3:0]                   m_axi_awcache_o,
+  output logic [2:0]                   m_axi_awprot_o,
+  output logic                         m_axi_awvalid_o,
+  input  logic                         m_axi_awready_i,
+  output logic [AxiDataWidth-1:0]      m_axi_wdata_o,
+  output logic [AxiStrbWidth-1:0]      m_axi_wstrb_o,
+  output logic                         m_axi_wlast_o,
+  output logic                         m_axi_wvalid_o,
+  input  logic                         m_axi_wready_i,
+  input  logic [AxiIdWidth-1:0]        m_axi_bid_i,
+  input  logic [1:0]                   m_axi_bresp_i,
+  input  logic                         m_axi_bvalid_i,
+  output logic                         m_axi_bready_o,
+  output logic [AxiIdWidth-1:0]        m_axi_arid_o,
+  output addr_t                        m_axi_araddr_o,
+  output logic [7:0]                   m_axi_arlen_o,
+  output logic [2:0]                   m_axi_arsize_o,
+  output logic [1:0]                   m_axi_arburst_o,
+  output logic [3:0]                   m_axi_arcache_o,
+  output logic [2:0]                   m_axi_arprot_o,
+  output logic                         m_axi_arvalid_o,
+  input  logic                         m_axi_arready_i,
+  input  logic [AxiIdWidth-1:0]        m_axi_rid_i,
+  input  logic [AxiDataWidth-1:0]      m_axi_rdata_i,
+  input  logic [1:0]                   m_axi_rresp_i,
+  input  logic                         m_axi_rlast_i,
+  input  logic                         m_axi_rvalid_i,
+  output logic                         m_axi_rready_o,
+  // descriptor fetch for the ring manager, 128 bytes
+  input  logic                         desc_req_valid_i,
+  output logic                         desc_req_ready_o,
+  input  addr_t                        desc_req_addr_i,
+  output logic                         desc_rsp_valid_o,
+  output logic [AxiDataWidth-1:0]      desc_rsp_data_o,
+  output logic                         desc_rsp_last_o,
+  output logic [1:0]                   desc_rsp_resp_o,
+  // completion record writes, 16 bytes
+  input  logic                         rec_req_valid_i,
+  output logic                         rec_req_ready_o,
+  input  addr_t                        rec_req_addr_i,
+  input  record_t                      rec_req_data_i,
+  output logic                         rec_done_o,
+  output logic [1:0]                   rec_done_resp_o,
+  // operand transfers for the sequencer
+  input  logic                         xfer_req_valid_i,
+  output logic                         xfer_req_ready_o,
+  input  xfer_req_t                    xfer_req_i,
+  output logic                         xfer_done_o,
+  output xfer_status_e                 xfer_status_o,
+  output logic                         xfer_partial_o,
+  // load stream, B coefficients a cycle in natural stream order
+  output logic                         ld_valid_o,
+  input  logic                         ld_ready_i,
+  output raw_t [NumLanes-1:0]          ld_data_o,
+  // store stream, no backpressure: one credit returned per group drained
+  input  logic                         st_valid_i,
+  input  coef_t [NumLanes-1:0]         st_data_i,
+  input  logic [NumLanes-1:0]          st_poison_i,
+  output logic                         st_credit_o,
+  // recovery
+  input  logic                         abort_i,
+  output logic                         idle_o,
+  output logic                         err_dup_o
+);
+endmodule

@@ -1,0 +1,16 @@
+pkg/ond_pkg.sv
+common/ond_secded_enc.sv
+common/ond_secded_dec.sv
+common/ond_residue.sv
+common/ond_mont_mul.sv
+common/ond_ram_1r1w.sv
+common/ond_ram_sp.sv
+scratchpad/ond_scratchpad.sv
+twiddle/ond_twiddle.sv
+butterfly/ond_bfly_array.sv
+sequencer/ond_param_gen.sv
+sequencer/ond_seq.sv
+checker/ond_checker.sv
+dma/ond_dma.sv
+regs/ond_host.sv
+top/ond_top.sv

@@ -1,0 +1,2 @@
+cfg/large/ond_cfg_pkg.sv
+-F ond_common.f

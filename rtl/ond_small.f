@@ -1,0 +1,2 @@
+cfg/small/ond_cfg_pkg.sv
+-F ond_common.f

@@ -1,0 +1,96 @@
+// Sequencer: job execution, slot tags, layer schedule and issue pipeline
+module ond_seq
+  import ond_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  // jobs and results
+  input  logic                         job_valid_i,
+  output logic                         job_ready_o,
+  input  job_t                         job_i,
+  output logic                         result_valid_o,
+  output job_result_t                  result_o,
+  output logic                         idle_o,
+  // DMA transfers and streams
+  output logic                         xfer_req_valid_o,
+  input  logic                         xfer_req_ready_i,
+  output xfer_req_t                    xfer_req_o,
+  input  logic                         xfer_done_i,
+  input  xfer_status_e                 xfer_status_i,
+  input  logic                         xfer_partial_i,
+  input  logic                         ld_valid_i,
+  output logic                         ld_ready_o,
+  input  raw_t [NumLanes-1:0]          ld_data_i,
+  output logic                         st_valid_o,   // WriteDelay after issue, data is lane output 0
+  input  logic                         st_credit_i,
+  output logic                         dma_abort_o,
+  input  logic                         dma_idle_i,
+  // scratchpad
+  output sp_req_t                      sp_rd_x_o,
+  output sp_req_t                      sp_rd_y_o,
+  output sp_req_t                      sp_rd_w_o,
+  output sp_req_t                      sp_rd_x_check_o,
+  output sp_req_t                      sp_rd_y_check_o,
+  output sp_req_t                      sp_rd_w_check_o,
+  output sp_req_t                      sp_wr0_o,
+  output sp_req_t                      sp_wr1_o,
+  output sp_req_t                      sp_wr0_check_o,
+  output sp_req_t                      sp_wr1_check_o,
+  output logic                         sp_block_writes_o,
+  output logic                         sp_scrub_valid_o,
+  output logic [7:0]                   sp_scrub_slots_o,
+  input  logic                         sp_scrub_busy_i,
+  input  logic [7:0]                   sp_ecc_slots_i,
+  input  logic [LogNumLanes+2:0]       sp_ecc_corrected_i,
+  // twiddle store
+  output tw_req_t                      tw_rd_o,
+  output tw_req_t                      tw_rd_check_o,
+  output logic [NumSets-1:0]           tw_set_invalidate_o,
+  input  param_const_t [NumSets-1:0]   tw_const_i,
+  input  logic [NumSets-1:0]           tw_set_valid_i,
+  input  logic [NumSets-1:0]           tw_ecc_sets_i,
+  input  logic [LogNumLanes+1:0]       tw_ecc_corrected_i,
+  // butterfly array, ReadLatency after issue
+  output lane_ctrl_t [NumLanes-1:0]    lane_ctrl_o,
+  output lane_ctrl_t [NumLanes-1:0]    lane_ctrl_check_o,
+  output operand_t [NumLanes-1:0]      imm_x_o,
+  output operand_t [NumLanes-1:0]      imm_y_o,
+  output operand_t [NumLanes-1:0]      imm_w_o,
+  output coef_t                        lane_p_o,
+  output coef_t                        lane_p_inv_neg_o,
+  input  logic [NumLanes-1:0]          lane_valid_i,
+  input  operand_t [NumLanes-1:0]      lane_out0_i,
+  input  operand_t [NumLanes-1:0]      lane_out1_i,
+  // parameter generator
+  output logic                         pg_start_o,
+  output logic                         pg_set_o,
+  output param_block_t                 pg_block_o,
+  input  logic                         pg_busy_i,
+  input  logic                         pg_done_i,
+  input  logic                         pg_ok_i,
+  input  lane_ctrl_t                   pg_lane_ctrl_i,
+  input  lane_ctrl_t                   pg_lane_ctrl_check_i,
+  input  operand_t                     pg_imm_x_i,
+  input  operand_t                     pg_imm_y_i,
+  input  operand_t                     pg_imm_w_i,
+  input  coef_t                        pg_lane_p_i,
+  input  coef_t                        pg_lane_p_inv_neg_i,
+  // fault checker
+  output logic                         chk_cmd_valid_o,
+  input  logic                         chk_cmd_ready_i,
+  output chk_cmd_t                     chk_cmd_o,
+  input  logic                         chk_idle_i,
+  output logic                         chk_set_o,
+  output coef_t                        chk_p_o,
+  output coef_t                        chk_p_inv_neg_o,
+  output log_n_t                       chk_log_n_o,
+  output chk_tap_t                     chk_tap_rd_o,  // ReadLatency after issue
+  output chk_tap_t                     chk_tap_wr_o,  // WriteDelay after issue
+  input  logic                         chk_abort_i,
+  input  detector_e                    chk_detector_i,
+  output logic                         chk_clear_o,
+  // own detectors
+  output logic                         err_parity_o,
+  output logic                         err_counter_o
+);
+endmodule
