@@ -1,3 +1,4 @@
++incdir+common
 pkg/ond_pkg.sv
 common/ond_secded_enc.sv
 common/ond_secded_dec.sv
@@ -8,6 +9,7 @@ common/ond_ram_sp.sv
 scratchpad/ond_scratchpad.sv
 twiddle/ond_twiddle.sv
 butterfly/ond_bfly_array.sv
+sequencer/ond_seq_pkg.sv
 sequencer/ond_param_gen.sv
 sequencer/ond_seq.sv
 checker/ond_checker.sv

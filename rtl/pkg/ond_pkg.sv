@@ -332,9 +332,12 @@ package ond_pkg;
     TapPortWrite = 1'b1   // lane outputs 0 and 1, WriteDelay after issue
   } tap_port_e;
 
+  // A stream command takes the halves of its port set in halves: bit 0 is
+  // data 0 (group X or output 0), bit 1 is data 1 (group Y or output 1)
   typedef struct packed {
     chk_op_e   op;
     tap_port_e port;
+    logic [1:0] halves;
     slot_id_t  dst;
     slot_id_t  a;
     slot_id_t  b;
