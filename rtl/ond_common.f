@@ -6,6 +6,7 @@ common/ond_residue.sv
 common/ond_mont_mul.sv
 common/ond_ram_1r1w.sv
 common/ond_ram_sp.sv
+common/ond_fifo.sv
 scratchpad/ond_scratchpad.sv
 twiddle/ond_twiddle.sv
 butterfly/ond_bfly_array.sv

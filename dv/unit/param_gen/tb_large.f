@@ -1,0 +1,2 @@
+-F ../../../rtl/ond_large.f
+tb_param_gen.sv

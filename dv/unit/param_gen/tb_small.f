@@ -1,0 +1,2 @@
+-F ../../../rtl/ond_small.f
+tb_param_gen.sv
