@@ -1,0 +1,25 @@
+# Commands of the simulator, synthesis, layout and equivalence tools
+
+SIM          := poppy sim
+SIM_SEED     := --seed
+SIM_TOP      := --top
+SIM_RANDOM   := --two-state=random:
+SIM_RANDOM_SCOPE := --two-state-module
+SIM_VERSION  := poppy --version
+
+ELAB         := gatesyn lint --rules chip --no-latches --top ond_top
+ELAB_TRUSTED := --ours
+SYNTH        := gatesyn
+SYNTH_VERSION := gatesyn --version
+
+PNR_EXE      := /usr/local/bin/laypnr
+EQUIV        := eqcheck
+
+# Every tool the checks call must be present, or the run fails
+FLOW_TOOLS := poppy gatesyn verilator slang
+
+.PHONY: tools-present
+tools-present:
+	@for tool in $(FLOW_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
