@@ -175,8 +175,8 @@ code    name    slots            operation (n and p of the job's set)
 
 Any source may equal the destination or the other source. Coefficients are
 packed LSB first at WIDTH bits each from the command's byte address, which
-may be any byte address; a STORE leaves the bits of the first and last bytes
-outside its coefficients unchanged. COEF data is in natural order. NTT-domain
+may be any byte address. Because n is a multiple of 8, a buffer is exactly
+n * WIDTH / 8 whole bytes, and a STORE writes those bytes and no other. COEF data is in natural order. NTT-domain
 data in natural order holds a(psi^(2i+1)) at index i; in bit-reversed order
 index i holds a(psi^(2 brv(i)+1)).
 

@@ -1,0 +1,96 @@
+# Ondangwa-NTT build and test targets
+
+BUILDS     := small large
+BUILD_DIR  := build
+TEST_DIR   := $(BUILD_DIR)/test
+PYTHON     ?= python3
+SEED       ?= 1
+
+include tools/flow.mk
+
+# unit:testbench top
+UNIT_TESTS := bankmap:tb_bankmap \
+              scratchpad:tb_scratchpad \
+              twiddle:tb_twiddle \
+              butterfly:tb_bfly \
+              param_gen:tb_param_gen \
+              agen:tb_agen \
+              dma:tb_dma \
+              host:tb_host \
+              checker:tb_checker
+
+TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply
+TOP_TESTS_large := $(TOP_TESTS_small) target_busy
+
+.PHONY: all ci lint test elab unit top vectors synth pnr formal clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# What continuous integration runs
+ci: tools-present
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall rtl/lint.vlt -F rtl/ond_$*.f -F rtl/ond_macros.f --top-module ond_top
+	slang -F rtl/ond_$*.f -F rtl/ond_macros.f --top ond_top
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(ELAB) $(foreach model,$(shell cat rtl/ond_macros.f),$(ELAB_TRUSTED) rtl/$(model)) -F rtl/ond_$*.f
+
+# TESTS
+unit_log = $(TEST_DIR)/$(2)/unit_$(1).log
+top_log  = $(TEST_DIR)/$(2)/top_$(1).log
+
+define unit_rule
+$(call unit_log,$(1),$(3)): FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run unit $(1) ($(3))"
+	@$(SIM) -F dv/unit/$(1)/tb_$(3).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) > $$@ 2>&1; echo $$$$? > $$@.rc
+UNIT_LOGS += $(call unit_log,$(1),$(3))
+endef
+
+define top_rule
+$(call top_log,$(1),$(2)): FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run top $(1) ($(2))"
+	@$(SIM) -F dv/tb/tb_$(2).f $(SIM_TOP) tb_top $(SIM_SEED) $(SEED) +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
+TOP_LOGS += $(call top_log,$(1),$(2))
+endef
+
+$(foreach build,$(BUILDS),$(foreach pair,$(UNIT_TESTS),\
+  $(eval $(call unit_rule,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))),$(build)))))
+$(foreach build,$(BUILDS),$(foreach test,$(TOP_TESTS_$(build)),\
+  $(eval $(call top_rule,$(test),$(build)))))
+
+unit: $(UNIT_LOGS)
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS)
+
+top: $(TOP_LOGS)
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(TOP_LOGS)
+
+test: $(UNIT_LOGS) $(TOP_LOGS) vectors
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS)
+
+# The committed vector files must match what their generator writes
+vectors:
+	@mkdir -p $(BUILD_DIR)/vectors
+	$(PYTHON) dv/scripts/gen_vectors.py --out $(BUILD_DIR)/vectors
+	diff -r -q $(BUILD_DIR)/vectors dv/tests/cases
+
+# FORMAL
+formal:
+	sby -f -d $(BUILD_DIR)/formal/ring formal/ring/ring.sby
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:

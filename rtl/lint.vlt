@@ -1,0 +1,9 @@
+`verilator_config
+// The assertion macros disable checks while rst_ni is low, which Verilator
+// reports as the reset being used both asynchronously and synchronously.
+lint_off -rule SYNCASYNCNET
+// Every unit is read through one package; a sub-block need not use all of it.
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/ond_pkg.sv"
+// Verilator asks for file and module names to match; the macro models keep
+// the platform's names.
+lint_off -rule DECLFILENAME -file "*/rtl/macros/*"
