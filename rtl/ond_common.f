@@ -11,6 +11,7 @@ scratchpad/ond_scratchpad.sv
 twiddle/ond_twiddle.sv
 butterfly/ond_bfly_array.sv
 sequencer/ond_seq_pkg.sv
+sequencer/ond_seq_agen.sv
 sequencer/ond_param_gen.sv
 sequencer/ond_seq.sv
 checker/ond_checker.sv

@@ -4,9 +4,8 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Ports: a fifth of the period outside, with a hold margin
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay -max 500 -clock clk $data_inputs
-set_input_delay -min 50 -clock clk $data_inputs
+set_input_delay -max 500 -clock clk [all_inputs -no_clocks]
+set_input_delay -min 50 -clock clk [all_inputs -no_clocks]
 set_output_delay -max 500 -clock clk [all_outputs]
 set_output_delay -min 50 -clock clk [all_outputs]
 
