@@ -15,6 +15,11 @@ sequencer/ond_seq_agen.sv
 sequencer/ond_param_gen.sv
 sequencer/ond_seq.sv
 checker/ond_checker.sv
+dma/ond_dma_burst.sv
+dma/ond_dma_unpack.sv
+dma/ond_dma_pack.sv
+dma/ond_dma_read.sv
+dma/ond_dma_write.sv
 dma/ond_dma.sv
 regs/ond_host.sv
 top/ond_top.sv

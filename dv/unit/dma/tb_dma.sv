@@ -1,0 +1,1459 @@
+// Unit testbench of the DMA against an AXI4 memory model
+
+module tb_dma;
+  import ond_pkg::*;
+
+  localparam int unsigned BeatBytes = AxiStrbWidth;
+  localparam int unsigned LogBeatBytes = $clog2(AxiStrbWidth);
+  localparam int unsigned MaxCycles = 4_000_000;
+  localparam int unsigned BeatCountWidthTb = AxiAddrWidth - LogBeatBytes;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", MaxCycles);
+    end
+  end
+
+  // DUT SIGNALS
+  logic         [  AxiIdWidth-1:0] awid;
+  addr_t                           awaddr;
+  logic         [             7:0] awlen;
+  logic         [             2:0] awsize;
+  logic         [             1:0] awburst;
+  logic         [             3:0] awcache;
+  logic         [             2:0] awprot;
+  logic                            awvalid;
+  logic                            awready;
+  logic         [AxiDataWidth-1:0] wdata;
+  logic         [AxiStrbWidth-1:0] wstrb;
+  logic                            wlast;
+  logic                            wvalid;
+  logic                            wready;
+  logic         [  AxiIdWidth-1:0] bid;
+  logic         [             1:0] bresp;
+  logic                            bvalid;
+  logic                            bready;
+  logic         [  AxiIdWidth-1:0] arid;
+  addr_t                           araddr;
+  logic         [             7:0] arlen;
+  logic         [             2:0] arsize;
+  logic         [             1:0] arburst;
+  logic         [             3:0] arcache;
+  logic         [             2:0] arprot;
+  logic                            arvalid;
+  logic                            arready;
+  logic         [  AxiIdWidth-1:0] rid;
+  logic         [AxiDataWidth-1:0] rdata;
+  logic         [             1:0] rresp;
+  logic                            rlast;
+  logic                            rvalid;
+  logic                            rready;
+
+  logic                            desc_req_valid;
+  logic                            desc_req_ready;
+  addr_t                           desc_req_addr;
+  logic                            desc_rsp_valid;
+  logic         [AxiDataWidth-1:0] desc_rsp_data;
+  logic                            desc_rsp_last;
+  logic         [             1:0] desc_rsp_resp;
+  logic                            rec_req_valid;
+  logic                            rec_req_ready;
+  addr_t                           rec_req_addr;
+  record_t                         rec_req_data;
+  logic                            rec_done;
+  logic         [             1:0] rec_done_resp;
+  logic                            xfer_req_valid;
+  logic                            xfer_req_ready;
+  xfer_req_t                       xfer_req;
+  logic                            xfer_done;
+  xfer_status_e                    xfer_status;
+  logic                            xfer_partial;
+  logic                            ld_valid;
+  logic                            ld_ready;
+  raw_t         [    NumLanes-1:0] ld_data;
+  logic                            st_valid;
+  coef_t        [    NumLanes-1:0] st_data;
+  logic         [    NumLanes-1:0] st_poison;
+  logic                            st_credit;
+  logic                            abort;
+  logic                            idle;
+  logic                            err_dup;
+
+  ond_dma u_dma (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_awcache_o (awcache),
+      .m_axi_awprot_o  (awprot),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (awready),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (wready),
+      .m_axi_bid_i     (bid),
+      .m_axi_bresp_i   (bresp),
+      .m_axi_bvalid_i  (bvalid),
+      .m_axi_bready_o  (bready),
+      .m_axi_arid_o    (arid),
+      .m_axi_araddr_o  (araddr),
+      .m_axi_arlen_o   (arlen),
+      .m_axi_arsize_o  (arsize),
+      .m_axi_arburst_o (arburst),
+      .m_axi_arcache_o (arcache),
+      .m_axi_arprot_o  (arprot),
+      .m_axi_arvalid_o (arvalid),
+      .m_axi_arready_i (arready),
+      .m_axi_rid_i     (rid),
+      .m_axi_rdata_i   (rdata),
+      .m_axi_rresp_i   (rresp),
+      .m_axi_rlast_i   (rlast),
+      .m_axi_rvalid_i  (rvalid),
+      .m_axi_rready_o  (rready),
+      .desc_req_valid_i(desc_req_valid),
+      .desc_req_ready_o(desc_req_ready),
+      .desc_req_addr_i (desc_req_addr),
+      .desc_rsp_valid_o(desc_rsp_valid),
+      .desc_rsp_data_o (desc_rsp_data),
+      .desc_rsp_last_o (desc_rsp_last),
+      .desc_rsp_resp_o (desc_rsp_resp),
+      .rec_req_valid_i (rec_req_valid),
+      .rec_req_ready_o (rec_req_ready),
+      .rec_req_addr_i  (rec_req_addr),
+      .rec_req_data_i  (rec_req_data),
+      .rec_done_o      (rec_done),
+      .rec_done_resp_o (rec_done_resp),
+      .xfer_req_valid_i(xfer_req_valid),
+      .xfer_req_ready_o(xfer_req_ready),
+      .xfer_req_i      (xfer_req),
+      .xfer_done_o     (xfer_done),
+      .xfer_status_o   (xfer_status),
+      .xfer_partial_o  (xfer_partial),
+      .ld_valid_o      (ld_valid),
+      .ld_ready_i      (ld_ready),
+      .ld_data_o       (ld_data),
+      .st_valid_i      (st_valid),
+      .st_data_i       (st_data),
+      .st_poison_i     (st_poison),
+      .st_credit_o     (st_credit),
+      .abort_i         (abort),
+      .idle_o          (idle),
+      .err_dup_o       (err_dup)
+  );
+
+  // SCOREBOARD
+  int unsigned passed;
+  int unsigned failed;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("check failed at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // MEMORY CONTENTS
+  // Bytes never written read as a fixed pattern of their address.
+  byte unsigned mem[longint unsigned];
+
+  function automatic byte unsigned pattern(longint unsigned address);
+    longint unsigned mixed;
+    mixed = address * 64'h9E37_79B9_7F4A_7C15;
+    return byte'(mixed >> 56);
+  endfunction
+
+  function automatic byte unsigned mem_get(longint unsigned address);
+    return mem.exists(address) ? mem[address] : pattern(address);
+  endfunction
+
+  // ERROR INJECTION
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;      // inclusive
+    logic [1:0]      resp;
+    bit              on_write;
+  } error_range_t;
+
+  error_range_t error_ranges[$];
+
+  function automatic logic [1:0] resp_for(longint unsigned beat_addr, bit on_write);
+    foreach (error_ranges[index]) begin
+      if ((error_ranges[index].on_write == on_write)
+          && (beat_addr + BeatBytes - 1 >= error_ranges[index].low)
+          && (beat_addr <= error_ranges[index].high)) begin
+        return error_ranges[index].resp;
+      end
+    end
+    return RespOkay;
+  endfunction
+
+  // MODEL SETTINGS
+  int unsigned ready_percent_ar;
+  int unsigned ready_percent_aw;
+  int unsigned ready_percent_w;
+  int unsigned valid_percent_r;
+  int unsigned valid_percent_b;
+  int unsigned read_latency;
+  int unsigned write_latency;
+
+  task automatic set_traffic(int unsigned ready_percent, int unsigned latency);
+    ready_percent_ar = ready_percent;
+    ready_percent_aw = ready_percent;
+    ready_percent_w  = ready_percent;
+    valid_percent_r  = ready_percent;
+    valid_percent_b  = ready_percent;
+    read_latency     = latency;
+    write_latency    = latency;
+  endtask
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  // AXI RULES SEEN FROM THE MEMORY
+  function automatic void check_address(addr_t address, logic [7:0] len, logic [2:0] size,
+                                        logic [1:0] burst, logic [3:0] cache, logic [2:0] prot,
+                                        logic [AxiIdWidth-1:0] id, string channel);
+    longint unsigned last_byte;
+    last_byte = address + (longint'(len) + 1) * BeatBytes - 1;
+    check(id == '0, {channel, " ID is 0"});
+    check(size == 3'(LogBeatBytes), {channel, " full-width beats"});
+    check(burst == 2'b01, {channel, " INCR burst"});
+    check(cache == 4'b0011 && prot == 3'b000, {channel, " cache and prot"});
+    check(len <= 8'd15, {channel, " at most 16 beats"});
+    check((address % BeatBytes) == 0, {channel, " beat-aligned address"});
+    check((address >> 12) == (last_byte >> 12), {channel, " no 4 KB crossing"});
+  endfunction
+
+  // Stability of every manager channel while valid waits for ready
+  logic                               arvalid_prev;
+  logic                               arready_prev;
+  logic [           AxiAddrWidth+7:0] ar_payload_prev;
+  logic                               awvalid_prev;
+  logic                               awready_prev;
+  logic [           AxiAddrWidth+7:0] aw_payload_prev;
+  logic                               wvalid_prev;
+  logic                               wready_prev;
+  logic [AxiDataWidth+AxiStrbWidth:0] w_payload_prev;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (arvalid_prev && !arready_prev) begin
+        check(arvalid && ({araddr, arlen} == ar_payload_prev), "AR held until ready");
+      end
+      if (awvalid_prev && !awready_prev) begin
+        check(awvalid && ({awaddr, awlen} == aw_payload_prev), "AW held until ready");
+      end
+      if (wvalid_prev && !wready_prev) begin
+        check(wvalid && ({wdata, wstrb, wlast} == w_payload_prev), "W held until ready");
+      end
+    end
+    arvalid_prev    <= arvalid;
+    arready_prev    <= arready;
+    ar_payload_prev <= {araddr, arlen};
+    awvalid_prev    <= awvalid;
+    awready_prev    <= awready;
+    aw_payload_prev <= {awaddr, awlen};
+    wvalid_prev     <= wvalid;
+    wready_prev     <= wready;
+    w_payload_prev  <= {wdata, wstrb, wlast};
+  end
+
+  // READ SIDE OF THE MODEL
+  typedef struct {
+    longint unsigned address;
+    int unsigned     len;
+    longint unsigned due;
+  } burst_t;
+
+  burst_t          read_bursts        [$];
+  int unsigned     read_beat;
+  int unsigned     reads_outstanding;
+  int unsigned     ar_count;
+  int unsigned     r_beats_presented;
+  int unsigned     r_beats_taken;
+  longint unsigned new_ar_after_abort;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_bursts.delete();
+      read_beat         = 0;
+      reads_outstanding = 0;
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+      rdata   <= '0;
+      rresp   <= RespOkay;
+      rlast   <= 1'b0;
+      rid     <= '0;
+    end else begin
+      if (arvalid && arready) begin
+        burst_t burst;
+        check_address(araddr, arlen, arsize, arburst, arcache, arprot, arid, "AR");
+        check(reads_outstanding < 4, "at most four reads outstanding");
+        burst.address = araddr;
+        burst.len     = arlen;
+        burst.due     = cycle + read_latency;
+        read_bursts.push_back(burst);
+        reads_outstanding++;
+        ar_count++;
+      end
+      arready <= chance(ready_percent_ar);
+
+      if (rvalid && rready) begin
+        r_beats_taken++;
+        if (rlast) begin
+          reads_outstanding--;
+        end
+      end
+      if (!rvalid || rready) begin
+        if ((read_bursts.size() != 0) && (read_bursts[0].due <= cycle) && chance(
+                valid_percent_r
+            )) begin
+          longint unsigned beat_addr;
+          logic [AxiDataWidth-1:0] beat;
+          beat_addr = read_bursts[0].address + longint'(read_beat) * BeatBytes;
+          for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
+            beat[lane*8+:8] = mem_get(beat_addr + lane);
+          end
+          rvalid <= 1'b1;
+          rdata  <= beat;
+          rresp  <= resp_for(beat_addr, 1'b0);
+          rlast  <= (read_beat == read_bursts[0].len);
+          r_beats_presented++;
+          if (read_beat == read_bursts[0].len) begin
+            read_beat = 0;
+            void'(read_bursts.pop_front());
+          end else begin
+            read_beat++;
+          end
+        end else begin
+          rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // WRITE SIDE OF THE MODEL
+  typedef struct {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic                    last;
+  } write_beat_t;
+
+  typedef struct {
+    logic [1:0]      resp;
+    longint unsigned due;
+  } response_t;
+
+  burst_t          write_bursts       [$];
+  write_beat_t     write_beats        [$];
+  response_t       responses          [$];
+  int unsigned     writes_outstanding;
+  int unsigned     aw_count;
+  int unsigned     aw_beats;
+  int unsigned     w_beats;
+  int unsigned     w_strobed_beats;
+  int unsigned     late_strobed_beats;
+  longint unsigned abort_rise;
+  bit              abort_watch;
+  bit              w_new;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_bursts.delete();
+      write_beats.delete();
+      responses.delete();
+      writes_outstanding = 0;
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      bresp   <= RespOkay;
+      bid     <= '0;
+    end else begin
+      if (awvalid && awready) begin
+        burst_t burst;
+        check_address(awaddr, awlen, awsize, awburst, awcache, awprot, awid, "AW");
+        check(writes_outstanding < 4, "at most four writes outstanding");
+        burst.address = awaddr;
+        burst.len     = awlen;
+        burst.due     = 0;
+        write_bursts.push_back(burst);
+        writes_outstanding++;
+        aw_count++;
+        aw_beats += awlen + 1;
+      end
+      awready <= chance(ready_percent_aw);
+
+      // A beat first seen two cycles after abort rose was loaded under abort
+      w_new = wvalid && (!wvalid_prev || wready_prev);
+      if (wvalid && wready) begin
+        write_beat_t beat;
+        beat.data = wdata;
+        beat.strb = wstrb;
+        beat.last = wlast;
+        write_beats.push_back(beat);
+        w_beats++;
+        if (wstrb != '0) begin
+          w_strobed_beats++;
+        end
+      end
+      if (w_new && abort_watch && (cycle >= abort_rise + 2) && (wstrb != '0)) begin
+        late_strobed_beats++;
+      end
+      if (awvalid && (!awvalid_prev || awready_prev) && abort_watch && (cycle >= abort_rise + 2))
+      begin
+        new_ar_after_abort++;
+      end
+      if (arvalid && (!arvalid_prev || arready_prev) && abort_watch && (cycle >= abort_rise + 2))
+      begin
+        new_ar_after_abort++;
+      end
+      wready <= chance(ready_percent_w);
+
+      // Match bursts with their beats
+      while ((write_bursts.size() != 0) && (write_beats.size() > write_bursts[0].len)) begin
+        logic [1:0] burst_resp;
+        response_t response;
+        burst_resp = RespOkay;
+        for (int unsigned beat = 0; beat <= write_bursts[0].len; beat++) begin
+          longint unsigned beat_addr;
+          logic [1:0] beat_resp;
+          beat_addr = write_bursts[0].address + longint'(beat) * BeatBytes;
+          beat_resp = resp_for(beat_addr, 1'b1);
+          check(write_beats[0].last == (beat == write_bursts[0].len), "WLAST on the last beat");
+          if (beat_resp != RespOkay) begin
+            burst_resp = beat_resp;
+          end else begin
+            for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
+              if (write_beats[0].strb[lane]) begin
+                mem[beat_addr+lane] = write_beats[0].data[lane*8+:8];
+              end
+            end
+          end
+          void'(write_beats.pop_front());
+        end
+        response.resp = burst_resp;
+        response.due  = cycle + write_latency;
+        responses.push_back(response);
+        void'(write_bursts.pop_front());
+      end
+
+      if (bvalid && bready) begin
+        writes_outstanding--;
+      end
+      if (!bvalid || bready) begin
+        if ((responses.size() != 0) && (responses[0].due <= cycle) && chance(valid_percent_b)) begin
+          bvalid <= 1'b1;
+          bresp  <= responses[0].resp;
+          void'(responses.pop_front());
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // PACKING MODEL
+  typedef int unsigned coef_list_t[$];
+
+  function automatic longint unsigned buffer_bytes(int unsigned width, int unsigned count);
+    return longint'(width) * count / 8;
+  endfunction
+
+  // Write coefficients into the memory image, LSB first from the byte address
+  function automatic void pack_into(ref byte unsigned image[longint unsigned],
+                                    input longint unsigned address, input int unsigned width,
+                                    input coef_list_t coefs);
+    for (int unsigned index = 0; index < coefs.size(); index++) begin
+      for (int unsigned bit_index = 0; bit_index < width; bit_index++) begin
+        longint unsigned position;
+        longint unsigned byte_addr;
+        byte unsigned    value;
+        position          = longint'(index) * width + bit_index;
+        byte_addr         = address + position / 8;
+        value             = image.exists(byte_addr) ? image[byte_addr] : pattern(byte_addr);
+        value[position%8] = coefs[index][bit_index];
+        image[byte_addr]  = value;
+      end
+    end
+  endfunction
+
+  function automatic int unsigned random_below(int unsigned limit);
+    return (limit <= 1) ? 0 : $urandom_range(limit - 1, 0);
+  endfunction
+
+  function automatic int unsigned coef_limit(int unsigned width);
+    return (width >= 32) ? 32'hFFFF_FFFF : ((32'd1 << width) - 1);
+  endfunction
+
+  // Largest value a store can carry at a width
+  function automatic int unsigned store_limit(int unsigned width);
+    return coef_limit((width < CoefWidth) ? width : CoefWidth);
+  endfunction
+
+  // Random odd modulus of the width's top bit, within the build's limit
+  function automatic int unsigned random_modulus(int unsigned width);
+    int unsigned bits;
+    int unsigned top;
+    bits = (width < CoefWidth) ? width : CoefWidth;
+    top  = (32'd1 << (bits - 1));
+    return top + (random_below(top - 2) | 1);
+  endfunction
+
+  function automatic longint unsigned random_address(bit cross_4k);
+    longint unsigned base;
+    base = longint'($urandom_range(255, 1)) << 16;
+    if (cross_4k) begin
+      return base + 4096 * $urandom_range(7, 1) - $urandom_range(300, 1);
+    end
+    return base + $urandom_range(8191, 0);
+  endfunction
+
+  // SEQUENCER SIDE DRIVERS
+  int unsigned                        credits;
+  logic        [    AxiDataWidth-1:0] flip_data;
+  logic        [BeatCountWidthTb-1:0] flip_addr;
+  logic        [BeatCountWidthTb-1:0] flip_total;
+  logic        [  2*AxiDataWidth-1:0] flip_buffer;
+  int unsigned                        load_ready_percent;
+  raw_t                               load_seen          [$];
+  int unsigned                        err_dup_count;
+  int unsigned                        beats_emitted;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ld_ready <= 1'b0;
+    end else begin
+      if (ld_valid && ld_ready) begin
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          load_seen.push_back(ld_data[lane]);
+        end
+      end
+      ld_ready <= chance(load_ready_percent);
+      if (st_credit) begin
+        credits++;
+      end
+      if (err_dup) begin
+        err_dup_count++;
+      end
+      if (u_dma.u_write.beat_emit) begin
+        beats_emitted++;
+      end
+    end
+  end
+
+  task automatic start_transfer(xfer_kind_e kind, longint unsigned address, int unsigned width,
+                                int unsigned count, int unsigned modulus);
+    xfer_req.kind  <= kind;
+    xfer_req.addr  <= address;
+    xfer_req.width <= 6'(width);
+    xfer_req.count <= ($bits(xfer_req.count))'(count);
+    xfer_req.p     <= coef_t'(modulus);
+    xfer_req_valid <= 1'b1;
+    @(posedge clk);
+    while (!xfer_req_ready) begin
+      @(posedge clk);
+    end
+    xfer_req_valid <= 1'b0;
+  endtask
+
+  task automatic wait_done(output xfer_status_e status, output logic partial);
+    while (!xfer_done) begin
+      @(posedge clk);
+    end
+    status  = xfer_status;
+    partial = xfer_partial;
+    @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int unsigned guard;
+    guard = 0;
+    while (!idle || (read_bursts.size() != 0) || rvalid || (responses.size() != 0) || bvalid
+           || (writes_outstanding != 0) || (reads_outstanding != 0)) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 20000) begin
+        $fatal(1, "DMA never became idle");
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  // Streams count coefficients into the store queue within the credits
+  task automatic stream_store(coef_list_t coefs, int unsigned poison_index, int unsigned gap);
+    int unsigned group;
+    group = 0;
+    while ((group < coefs.size() / NumLanes) && !abort && rst_n) begin
+      if ((credits > 0) && !chance(gap)) begin
+        st_valid <= 1'b1;
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          st_data[lane]   <= coef_t'(coefs[group*NumLanes+lane]);
+          st_poison[lane] <= (group * NumLanes + lane == poison_index);
+        end
+        credits--;
+        group++;
+      end else begin
+        st_valid <= 1'b0;
+      end
+      @(posedge clk);
+    end
+    st_valid  <= 1'b0;
+    st_poison <= '0;
+  endtask
+
+  // LOAD TESTS
+  function automatic coef_list_t random_coefs(int unsigned count, int unsigned limit);
+    coef_list_t coefs;
+    for (int unsigned index = 0; index < count; index++) begin
+      coefs.push_back((limit == 0) ? $urandom() : random_below(limit));
+    end
+    return coefs;
+  endfunction
+
+  task automatic load_case(xfer_kind_e kind, longint unsigned address, int unsigned width,
+                           int unsigned count, int unsigned modulus, coef_list_t coefs,
+                           xfer_status_e expect_status, int unsigned expect_values, string name);
+    xfer_status_e status;
+    logic         partial;
+    pack_into(mem, address, width, coefs);
+    load_seen.delete();
+    start_transfer(kind, address, width, count, modulus);
+    wait_done(status, partial);
+    check(status == expect_status, $sformatf(
+          "%s: status %s, expected %s", name, status.name(), expect_status.name()));
+    if (expect_status == XferOk || expect_status == XferRange) begin
+      check(load_seen.size() == expect_values, $sformatf(
+            "%s: %0d values, expected %0d", name, load_seen.size(), expect_values));
+    end else begin
+      check(load_seen.size() <= expect_values, $sformatf(
+            "%s: %0d values, at most %0d", name, load_seen.size(), expect_values));
+    end
+    for (int unsigned index = 0; index < load_seen.size() && index < coefs.size(); index++) begin
+      if (load_seen[index] != raw_t'(coefs[index])) begin
+        check(1'b0, $sformatf(
+              "%s: value %0d is %0h, expected %0h", name, index, load_seen[index], coefs[index]));
+        break;
+      end
+    end
+    wait_idle();
+  endtask
+
+  task automatic load_sweep();
+    for (int unsigned width = 12; width <= 32; width++) begin
+      for (int unsigned round = 0; round < 3; round++) begin
+        int unsigned     count;
+        int unsigned     modulus;
+        longint unsigned address;
+        coef_list_t      coefs;
+        count   = 256 << random_below(MaxLogN - 7);
+        modulus = random_modulus(width);
+        address = random_address(round == 1);
+        coefs   = random_coefs(count, modulus);
+        set_traffic((round == 0) ? 100 : 40 + random_below(60), 2 + random_below(12));
+        load_ready_percent = (round == 0) ? 100 : 30 + random_below(70);
+        load_case(XferLoad, address, width, count, modulus, coefs, XferOk, count, $sformatf(
+                  "load width %0d at %0h", width, address));
+      end
+    end
+  endtask
+
+  task automatic param_case();
+    coef_list_t coefs;
+    longint unsigned address;
+    coefs   = random_coefs(4, 0);
+    address = random_address(1'b0) & ~longint'(15);
+    load_case(XferParam, address, 32, 4, 0, coefs, XferOk, 4, "param block");
+  endtask
+
+  task automatic load_range_case();
+    for (int unsigned round = 0; round < 6; round++) begin
+      int unsigned     width;
+      int unsigned     count;
+      int unsigned     modulus;
+      int unsigned     bad;
+      longint unsigned address;
+      coef_list_t      coefs;
+      width   = 12 + random_below(21);
+      count   = 256;
+      modulus = random_modulus(width);
+      if (modulus >= coef_limit(width)) begin
+        modulus = modulus - 2;
+      end
+      address = random_address(1'b0);
+      coefs = random_coefs(count, modulus);
+      bad = random_below(count);
+      coefs[bad] = (round % 2 == 0) ? modulus :
+          modulus + random_below(coef_limit(width) - modulus + 1);
+      set_traffic(70, 4);
+      load_ready_percent = 60;
+      load_case(XferLoad, address, width, count, modulus, coefs, XferRange,
+                (bad / NumLanes) * NumLanes, $sformatf("range error at %0d", bad));
+    end
+  endtask
+
+  // A bus error in the middle of a load: nothing past the failing beat
+  task automatic load_error_case(logic [1:0] resp);
+    int unsigned     width;
+    int unsigned     count;
+    longint unsigned address;
+    longint unsigned error_addr;
+    int unsigned     values_before;
+    int unsigned     modulus;
+    coef_list_t      coefs;
+    error_range_t    range;
+    width          = 12 + random_below(21);
+    count          = 512;
+    address        = random_address(1'b0);
+    modulus        = random_modulus(width);
+    coefs          = random_coefs(count, modulus);
+    error_addr     = (address + buffer_bytes(width, count) / 2) & ~longint'(BeatBytes - 1);
+    range.low      = error_addr;
+    range.high     = error_addr + BeatBytes - 1;
+    range.resp     = resp;
+    range.on_write = 1'b0;
+    error_ranges.push_back(range);
+    values_before = ((error_addr - address) * 8) / width;  // values wholly before the failing beat
+    set_traffic(80, 6);
+    load_ready_percent = 80;
+    load_case(XferLoad, address, width, count, modulus, coefs,
+              (resp == RespDecErr) ? XferDecErr : XferSlvErr, values_before, $sformatf(
+              "load bus error %0b", resp));
+    error_ranges.delete();
+  endtask
+
+  // STORE TESTS
+  typedef enum int {
+    FaultNone,
+    FaultPoison,
+    FaultPackCopy
+  } store_fault_e;
+
+  task automatic store_case(longint unsigned address, int unsigned width, int unsigned count,
+                            store_fault_e fault, int unsigned fault_index,
+                            xfer_status_e expect_status, string name);
+    coef_list_t      coefs;
+    byte unsigned    before_image   [longint unsigned];
+    byte unsigned    expected       [longint unsigned];
+    longint unsigned bytes;
+    longint unsigned first_beat;
+    longint unsigned cut_beat;
+    xfer_status_e    status;
+    logic            partial;
+    int unsigned     dup_before;
+    int unsigned     beats_before;
+    bit              expect_partial;
+
+    bytes      = buffer_bytes(width, count);
+    coefs      = random_coefs(count, store_limit(width));
+    first_beat = address / BeatBytes;
+    cut_beat   = '1;
+    for (
+        longint unsigned byte_addr = address - 64; byte_addr < address + bytes + 64; byte_addr++
+    ) begin
+      before_image[byte_addr] = mem_get(byte_addr);
+    end
+    expected = before_image;
+    pack_into(expected, address, width, coefs);
+    dup_before = err_dup_count;
+    if (fault == FaultPoison) begin
+      cut_beat = (((address % BeatBytes) * 8) + longint'(fault_index) * width) / AxiDataWidth;
+    end
+
+    start_transfer(XferStore, address, width, count, 0);
+    beats_before = beats_emitted;
+    fork
+      stream_store(coefs, (fault == FaultPoison) ? fault_index : '1, 20);
+      begin
+        if (fault == FaultPackCopy) begin
+          @(negedge clk);
+          while (beats_emitted - beats_before < fault_index || !u_dma.u_write.beat_emit) begin
+            @(negedge clk);
+          end
+          cut_beat  = beats_emitted - beats_before;
+          flip_data = ~u_dma.u_write.pack_data;
+          force u_dma.u_write.pack_data_copy = flip_data;
+          @(negedge clk);
+          release u_dma.u_write.pack_data_copy;
+        end
+      end
+    join
+    wait_done(status, partial);
+    wait_idle();
+
+    expect_partial = (cut_beat != '1) && (cut_beat > 0);
+    check(status == expect_status, $sformatf(
+          "%s: status %s, expected %s", name, status.name(), expect_status.name()));
+    check(partial == expect_partial, $sformatf("%s: partial %0b", name, partial));
+    if (fault == FaultPackCopy) begin
+      check(err_dup_count > dup_before, $sformatf("%s: duplicate detector fired", name));
+    end else begin
+      check(err_dup_count == dup_before, $sformatf("%s: duplicate detector quiet", name));
+    end
+    begin
+      int unsigned wrong;
+      wrong = 0;
+      foreach (before_image[byte_addr]) begin
+        byte unsigned want;
+        want = (byte_addr / BeatBytes - first_beat < cut_beat) ? expected[byte_addr]
+                                                               : before_image[byte_addr];
+        if (mem_get(byte_addr) != want) begin
+          if (wrong < 4) begin
+            $display("  byte %0h is %02h, expected %02h", byte_addr, mem_get(byte_addr), want);
+          end
+          wrong++;
+        end
+      end
+      check(wrong == 0, $sformatf("%s: %0d bytes wrong", name, wrong));
+    end
+  endtask
+
+  task automatic store_sweep();
+    for (int unsigned width = 12; width <= 32; width++) begin
+      for (int unsigned round = 0; round < 3; round++) begin
+        int unsigned     count;
+        longint unsigned address;
+        count   = 256 << random_below(MaxLogN - 7);
+        address = random_address(round == 1);
+        set_traffic((round == 0) ? 100 : 40 + random_below(60), 2 + random_below(12));
+        store_case(address, width, count, FaultNone, 0, XferOk, $sformatf(
+                   "store width %0d at %0h", width, address));
+      end
+    end
+  endtask
+
+  task automatic store_error_case(logic [1:0] resp);
+    int unsigned     width;
+    int unsigned     count;
+    longint unsigned address;
+    longint unsigned bytes;
+    error_range_t    range;
+    coef_list_t      coefs;
+    byte unsigned    before_image[longint unsigned];
+    byte unsigned    expected    [longint unsigned];
+    xfer_status_e    status;
+    logic            partial;
+    int unsigned     wrong;
+    width          = 12 + random_below(21);
+    count          = 512;
+    address        = random_address(1'b0);
+    bytes          = buffer_bytes(width, count);
+    coefs          = random_coefs(count, store_limit(width));
+    range.low      = (address + bytes / 3) & ~longint'(BeatBytes - 1);
+    range.high     = range.low + BeatBytes - 1;
+    range.resp     = resp;
+    range.on_write = 1'b1;
+    error_ranges.push_back(range);
+    for (
+        longint unsigned byte_addr = address - 64; byte_addr < address + bytes + 64; byte_addr++
+    ) begin
+      before_image[byte_addr] = mem_get(byte_addr);
+    end
+    expected = before_image;
+    pack_into(expected, address, width, coefs);
+    set_traffic(70, 8);
+    start_transfer(XferStore, address, width, count, 0);
+    stream_store(coefs, '1, 10);
+    wait_done(status, partial);
+    wait_idle();
+    check(status == ((resp == RespDecErr) ? XferDecErr : XferSlvErr), $sformatf(
+          "store bus error: status %s", status.name()));
+    wrong = 0;
+    foreach (before_image[byte_addr]) begin
+      if ((mem_get(
+              byte_addr
+          ) != before_image[byte_addr]) && ((mem_get(
+              byte_addr
+          ) != expected[byte_addr]) || (byte_addr >= range.low && byte_addr <= range.high))) begin
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf("store bus error: %0d bytes neither old nor packed", wrong));
+    error_ranges.delete();
+  endtask
+
+  // DESCRIPTOR FETCH AND RECORD WRITE
+  task automatic desc_case(logic [1:0] resp, string name);
+    longint unsigned address;
+    int unsigned     beat;
+    bit              data_ok;
+    bit              resp_ok;
+    bit              last_ok;
+    address = random_address(1'b0) & ~longint'(DescriptorBytes - 1);
+    if (resp != RespOkay) begin
+      error_range_t range;
+      range.low      = address + DescriptorBytes / 2;
+      range.high     = address + DescriptorBytes - 1;
+      range.resp     = resp;
+      range.on_write = 1'b0;
+      error_ranges.push_back(range);
+    end
+    desc_req_addr  <= address;
+    desc_req_valid <= 1'b1;
+    @(posedge clk);
+    while (!desc_req_ready) begin
+      @(posedge clk);
+    end
+    desc_req_valid <= 1'b0;
+    beat    = 0;
+    data_ok = 1'b1;
+    resp_ok = 1'b1;
+    last_ok = 1'b1;
+    while (beat < DescriptorBytes / BeatBytes) begin
+      if (desc_rsp_valid) begin
+        longint unsigned beat_addr;
+        beat_addr = address + longint'(beat) * BeatBytes;
+        for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
+          if (desc_rsp_data[lane*8+:8] != mem_get(beat_addr + lane)) begin
+            data_ok = 1'b0;
+          end
+        end
+        if (desc_rsp_resp != resp_for(beat_addr, 1'b0)) begin
+          resp_ok = 1'b0;
+        end
+        if (desc_rsp_last != (beat == DescriptorBytes / BeatBytes - 1)) begin
+          last_ok = 1'b0;
+        end
+        beat++;
+      end
+      @(posedge clk);
+    end
+    check(data_ok, {name, ": descriptor data"});
+    check(resp_ok, {name, ": descriptor responses"});
+    check(last_ok, {name, ": descriptor last beat"});
+    error_ranges.delete();
+  endtask
+
+  task automatic record_case(logic [1:0] resp, string name);
+    longint unsigned address;
+    record_t         record;
+    byte unsigned    guard_before[longint unsigned];
+    bit              ok;
+    address = random_address(1'b0) & ~longint'(RecordBytes - 1);
+    for (int unsigned word = 0; word < 4; word++) begin
+      record[word*32+:32] = $urandom();
+    end
+    if (resp != RespOkay) begin
+      error_range_t range;
+      range.low      = address;
+      range.high     = address + RecordBytes - 1;
+      range.resp     = resp;
+      range.on_write = 1'b1;
+      error_ranges.push_back(range);
+    end
+    for (longint unsigned byte_addr = address - 16; byte_addr < address + 32; byte_addr++) begin
+      guard_before[byte_addr] = mem_get(byte_addr);
+    end
+    rec_req_addr  <= address;
+    rec_req_data  <= record;
+    rec_req_valid <= 1'b1;
+    @(posedge clk);
+    while (!rec_req_ready) begin
+      @(posedge clk);
+    end
+    rec_req_valid <= 1'b0;
+    while (!rec_done) begin
+      @(posedge clk);
+    end
+    check(rec_done_resp == resp, $sformatf("%s: record response %0b", name, rec_done_resp));
+    ok = 1'b1;
+    foreach (guard_before[byte_addr]) begin
+      byte unsigned want;
+      want = guard_before[byte_addr];
+      if ((resp == RespOkay) && (byte_addr >= address) && (byte_addr < address + RecordBytes)) begin
+        want = record[(byte_addr-address)*8+:8];
+      end
+      if (mem_get(byte_addr) != want) begin
+        ok = 1'b0;
+      end
+    end
+    check(ok, {name, ": record bytes and nothing else"});
+    @(posedge clk);
+    error_ranges.delete();
+  endtask
+
+  // Descriptor fetches and records while a load and a store run
+  task automatic shared_channel_case();
+    int unsigned     width;
+    longint unsigned address;
+    coef_list_t      coefs;
+    width   = 24;
+    address = random_address(1'b0);
+    coefs   = random_coefs(MaxN, coef_limit(width));
+    pack_into(mem, address, width, coefs);
+    set_traffic(70, 6);
+    load_ready_percent = 70;
+    load_seen.delete();
+    fork
+      begin
+        xfer_status_e status;
+        logic         partial;
+        start_transfer(XferLoad, address, width, MaxN, coef_limit(CoefWidth));
+        wait_done(status, partial);
+        check(status == XferOk, "load beside descriptor fetches: status");
+      end
+      begin
+        repeat (20) @(posedge clk);
+        desc_case(RespOkay, "descriptor beside a load");
+        desc_case(RespOkay, "second descriptor beside a load");
+      end
+    join
+    check(load_seen.size() == MaxN, "load beside descriptor fetches: length");
+    for (int unsigned index = 0; index < MaxN; index++) begin
+      if (load_seen[index] != raw_t'(coefs[index])) begin
+        check(1'b0, "load beside descriptor fetches: data");
+        break;
+      end
+    end
+    wait_idle();
+
+    fork
+      store_case(random_address(1'b1), 20, MaxN, FaultNone, 0, XferOk, "store beside records");
+      begin
+        repeat (30) @(posedge clk);
+        record_case(RespOkay, "record beside a store");
+        record_case(RespOkay, "second record beside a store");
+      end
+    join
+    wait_idle();
+  endtask
+
+  // ABORT TESTS
+  task automatic abort_load_case();
+    longint unsigned address;
+    coef_list_t      coefs;
+    int unsigned     ar_at_abort;
+    address = random_address(1'b1);
+    coefs   = random_coefs(MaxN, coef_limit(CoefWidth));
+    pack_into(mem, address, 32, coefs);
+    set_traffic(100, 20);
+    load_ready_percent = 15;
+    load_seen.delete();
+    start_transfer(XferLoad, address, 32, MaxN, coef_limit(CoefWidth));
+    while (load_seen.size() < 40) begin
+      @(posedge clk);
+    end
+    check(reads_outstanding + read_bursts.size() > 0, "abort load: bursts outstanding");
+    abort <= 1'b1;
+    abort_rise = cycle;
+    abort_watch = 1'b1;
+    new_ar_after_abort = 0;
+    ar_at_abort = ar_count;
+    repeat (30) @(posedge clk);
+    abort <= 1'b0;
+    wait_idle();
+    abort_watch = 1'b0;
+    check(new_ar_after_abort == 0, "abort load: no new AR after abort");
+    check(r_beats_taken == r_beats_presented, "abort load: every owed R beat taken");
+    check(reads_outstanding == 0, "abort load: nothing owed");
+    for (int unsigned index = 0; index < load_seen.size(); index++) begin
+      if (load_seen[index] != raw_t'(coefs[index])) begin
+        check(1'b0, "abort load: values before abort");
+        break;
+      end
+    end
+    load_ready_percent = 100;
+    set_traffic(100, 4);
+    load_case(XferLoad, address, 32, 256, coef_limit(CoefWidth), coefs, XferOk, 256,
+              "load after abort");
+  endtask
+
+  task automatic abort_store_case(bit with_poison);
+    longint unsigned address;
+    coef_list_t      coefs;
+    int unsigned     width;
+    width   = 32;
+    address = random_address(1'b0);
+    coefs   = random_coefs(MaxN, coef_limit(CoefWidth));
+    set_traffic(100, 30);
+    ready_percent_w = 30;
+    w_beats = 0;
+    aw_beats = 0;
+    late_strobed_beats = 0;
+    start_transfer(XferStore, address, width, MaxN, 0);
+    fork
+      stream_store(coefs, with_poison ? 300 : '1, 0);
+      begin
+        while (aw_count == 0 || writes_outstanding < 3) begin
+          @(posedge clk);
+        end
+        if (with_poison) begin
+          repeat (20) @(posedge clk);
+        end
+        abort <= 1'b1;
+        abort_rise = cycle;
+        abort_watch = 1'b1;
+        new_ar_after_abort = 0;
+        repeat (40) @(posedge clk);
+        abort <= 1'b0;
+      end
+    join
+    while (abort) begin
+      @(posedge clk);
+    end
+    wait_idle();
+    abort_watch = 1'b0;
+    check(new_ar_after_abort == 0, "abort store: no new AW after abort");
+    check(w_beats == aw_beats, $sformatf("abort store: %0d W beats for %0d owed", w_beats, aw_beats
+          ));
+    check(write_beats.size() == 0, "abort store: no W beat without a burst");
+    check(late_strobed_beats == 0, "abort store: owed beats carry no strobes");
+    check(credits == StoreFifoDepth, $sformatf("abort store: %0d credits back", credits));
+    set_traffic(100, 4);
+    store_case(random_address(1'b0), 16, 256, FaultNone, 0, XferOk, "store after abort");
+  endtask
+
+  // DUPLICATE CHECKS
+  task automatic flip_case(int unsigned which);
+    longint unsigned address;
+    coef_list_t      coefs;
+    xfer_status_e    status;
+    logic            partial;
+    int unsigned     dup_before;
+    address = random_address(1'b0);
+    coefs   = random_coefs(MaxN, coef_limit(20));
+    pack_into(mem, address, 20, coefs);
+    set_traffic(80, 6);
+    load_ready_percent = 80;
+    dup_before = err_dup_count;
+    load_seen.delete();
+    start_transfer(XferLoad, address, 20, MaxN, coef_limit(CoefWidth));
+    repeat (12) @(posedge clk);
+    @(negedge clk);
+    if (which == 0) begin
+      flip_addr = u_dma.u_burst_copy.beat_addr_q;
+      flip_addr[6] = ~flip_addr[6];
+      force u_dma.u_burst_copy.beat_addr_q = flip_addr;
+      #1;
+      release u_dma.u_burst_copy.beat_addr_q;
+    end else begin
+      while (!u_dma.u_read.unpack_pop) begin
+        @(negedge clk);
+      end
+      flip_buffer = u_dma.u_read.u_unpack_copy.buffer_q;
+      flip_buffer[3] = ~flip_buffer[3];
+      force u_dma.u_read.u_unpack_copy.buffer_q = flip_buffer;
+      #1;
+      release u_dma.u_read.u_unpack_copy.buffer_q;
+    end
+    wait_done(status, partial);
+    wait_idle();
+    check(err_dup_count > dup_before, $sformatf("flip %0d: duplicate detector fired", which));
+    check(status == XferMismatch, $sformatf("flip %0d: status %s", which, status.name()));
+    check(load_seen.size() < MaxN, $sformatf("flip %0d: load stopped", which));
+  endtask
+
+  // A flipped write address copy: the burst's remaining beats and every later
+  // one go out without strobes
+  task automatic flip_store_case();
+    longint unsigned address;
+    longint unsigned bytes;
+    coef_list_t      coefs;
+    byte unsigned    before_image[longint unsigned];
+    byte unsigned    expected    [longint unsigned];
+    xfer_status_e    status;
+    logic            partial;
+    int unsigned     dup_before;
+    int unsigned     wrong;
+    address = random_address(1'b0);
+    bytes   = buffer_bytes(20, MaxN);
+    coefs   = random_coefs(MaxN, store_limit(20));
+    for (
+        longint unsigned byte_addr = address - 64; byte_addr < address + bytes + 64; byte_addr++
+    ) begin
+      before_image[byte_addr] = mem_get(byte_addr);
+    end
+    expected = before_image;
+    pack_into(expected, address, 20, coefs);
+    set_traffic(80, 6);
+    dup_before = err_dup_count;
+    start_transfer(XferStore, address, 20, MaxN, 0);
+    fork
+      stream_store(coefs, '1, 0);
+      begin
+        repeat (20) @(posedge clk);
+        @(negedge clk);
+        flip_addr = u_dma.u_burst_copy.beat_addr_q;
+        flip_addr[5] = ~flip_addr[5];
+        force u_dma.u_burst_copy.beat_addr_q = flip_addr;
+        #1;
+        release u_dma.u_burst_copy.beat_addr_q;
+      end
+    join
+    wait_done(status, partial);
+    wait_idle();
+    check(err_dup_count > dup_before, "write address flip: duplicate detector fired");
+    check(status == XferMismatch, $sformatf("write address flip: status %s", status.name()));
+    check(partial, "write address flip: partial");
+    wrong = 0;
+    foreach (before_image[byte_addr]) begin
+      if ((mem_get(
+              byte_addr
+          ) != before_image[byte_addr]) && (mem_get(
+              byte_addr
+          ) != expected[byte_addr])) begin
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf("write address flip: %0d bytes neither old nor packed", wrong));
+  endtask
+
+  // A flipped beat total in the generator copy is reported exactly once
+  task automatic flip_total_case();
+    longint unsigned address;
+    coef_list_t      coefs;
+    int unsigned     dup_before;
+    address = random_address(1'b0);
+    coefs   = random_coefs(256, coef_limit(16));
+    set_traffic(100, 4);
+    load_ready_percent = 100;
+    dup_before = err_dup_count;
+    fork
+      load_case(XferLoad, address, 16, 256, coef_limit(CoefWidth), coefs, XferOk, 256,
+                "load with a flipped beat total");
+      begin
+        repeat (6) @(posedge clk);
+        @(negedge clk);
+        flip_total = BeatCountWidthTb'(u_dma.u_burst_copy.total_q);
+        flip_total[1] = ~flip_total[1];
+        force u_dma.u_burst_copy.total_q = $bits(u_dma.u_burst_copy.total_q)'(flip_total);
+        #1;
+        release u_dma.u_burst_copy.total_q;
+      end
+    join
+    check(err_dup_count == dup_before + 1, $sformatf(
+          "flipped beat total: %0d detector pulses", err_dup_count - dup_before));
+  endtask
+
+  // Abort in the cycle after the request is taken
+  task automatic abort_setup_case();
+    int unsigned ar_before;
+    ar_before = ar_count;
+    set_traffic(100, 4);
+    xfer_req.kind  <= XferLoad;
+    xfer_req.addr  <= random_address(1'b0);
+    xfer_req.width <= 6'd24;
+    xfer_req.count <= ($bits(xfer_req.count))'(256);
+    xfer_req.p     <= coef_t'('1);
+    xfer_req_valid <= 1'b1;
+    @(posedge clk);
+    while (!xfer_req_ready) begin
+      @(posedge clk);
+    end
+    xfer_req_valid <= 1'b0;
+    abort          <= 1'b1;
+    repeat (5) @(posedge clk);
+    abort <= 1'b0;
+    wait_idle();
+    check(ar_count == ar_before, "abort in setup: no burst issued");
+    load_case(XferParam, random_address(1'b0) & ~longint'(15), 32, 4, 0, random_coefs(4, 0), XferOk,
+              4, "param after abort in setup");
+  endtask
+
+  // Poison in the middle of a store, then the abort that the sequencer raises
+  task automatic poison_store_case();
+    for (int unsigned round = 0; round < 4; round++) begin
+      int unsigned width;
+      int unsigned index;
+      width = 12 + random_below(21);
+      index = (round == 0) ? 0 : 8 + random_below(240);
+      set_traffic(80, 6);
+      store_case(random_address(round == 2), width, 256, FaultPoison, index, XferMismatch,
+                 $sformatf("poison at %0d width %0d", index, width));
+    end
+  endtask
+
+  task automatic pack_copy_case();
+    for (int unsigned round = 0; round < 3; round++) begin
+      set_traffic(80, 6);
+      store_case(random_address(1'b0), 12 + random_below(21), 512, FaultPackCopy, 1 + random_below(
+                 20), XferMismatch, $sformatf("pack copy mismatch %0d", round));
+    end
+  endtask
+
+  // THROUGHPUT
+  // With a beat every cycle the load stream and the store drain run at one group a cycle.
+  task automatic throughput_case();
+    longint unsigned address;
+    longint unsigned started;
+    longint unsigned elapsed;
+    coef_list_t      coefs;
+    xfer_status_e    status;
+    logic            partial;
+    int unsigned     groups;
+    groups  = MaxN / NumLanes;
+    address = random_address(1'b0) & ~longint'(4095);
+    coefs   = random_coefs(MaxN, coef_limit(CoefWidth));
+    pack_into(mem, address, 32, coefs);
+    set_traffic(100, 10);
+    load_ready_percent = 100;
+    load_seen.delete();
+    start_transfer(XferLoad, address, 32, MaxN, coef_limit(CoefWidth));
+    started = cycle;
+    wait_done(status, partial);
+    elapsed = cycle - started;
+    check(status == XferOk && load_seen.size() == MaxN, "full-rate load");
+    check(elapsed <= groups + 40, $sformatf(
+          "full-rate load took %0d cycles for %0d groups", elapsed, groups));
+    $display("load of %0d groups at width 32: %0d cycles", groups, elapsed);
+    wait_idle();
+
+    start_transfer(XferStore, address + 8192, 32, MaxN, 0);
+    started = cycle;
+    stream_store(coefs, '1, 0);
+    wait_done(status, partial);
+    elapsed = cycle - started;
+    check(status == XferOk, "full-rate store");
+    check(elapsed <= groups + 40, $sformatf(
+          "full-rate store took %0d cycles for %0d groups", elapsed, groups));
+    $display("store of %0d groups at width 32: %0d cycles", groups, elapsed);
+    wait_idle();
+  endtask
+
+  // RESET IN TRAFFIC
+  // The memory model is reset with the DMA, as the interface requires.
+  task automatic reset_pulse();
+    rst_n          <= 1'b0;
+    xfer_req_valid <= 1'b0;
+    desc_req_valid <= 1'b0;
+    rec_req_valid  <= 1'b0;
+    st_valid       <= 1'b0;
+    abort          <= 1'b0;
+    repeat (2) @(posedge clk);
+    check_reset_outputs();
+    @(posedge clk);
+    check_reset_outputs();
+    credits = StoreFifoDepth;
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic reset_case();
+    longint unsigned address;
+    coef_list_t      coefs;
+    address = random_address(1'b0);
+    coefs   = random_coefs(MaxN, coef_limit(16));
+    pack_into(mem, address, 16, coefs);
+    set_traffic(60, 8);
+    load_ready_percent = 50;
+    start_transfer(XferLoad, address, 16, MaxN, coef_limit(CoefWidth));
+    repeat (60) @(posedge clk);
+    reset_pulse();
+    desc_case(RespOkay, "descriptor in the first cycle after reset");
+    wait_idle();
+
+    start_transfer(XferStore, random_address(1'b0), 16, MaxN, 0);
+    fork
+      stream_store(coefs, '1, 0);
+      begin
+        repeat (80) @(posedge clk);
+        reset_pulse();
+      end
+    join
+    load_seen.delete();
+    load_case(XferLoad, address, 16, MaxN, coef_limit(CoefWidth), coefs, XferOk, MaxN,
+              "load in the first cycle after reset");
+    store_case(random_address(1'b1), 13, 256, FaultNone, 0, XferOk, "store after reset");
+  endtask
+
+  // RESET VALUES
+  task automatic check_reset_outputs();
+    check(!arvalid && !awvalid && !wvalid && !rready && !bready,
+          "AXI valid and ready low in reset");
+    check(!desc_req_ready && !desc_rsp_valid && !rec_req_ready && !rec_done,
+          "host valid and ready low in reset");
+    check(!xfer_req_ready && !xfer_done && !ld_valid && !st_credit,
+          "sequencer valid and ready low in reset");
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    cycle              = 0;
+    passed             = 0;
+    failed             = 0;
+    credits            = StoreFifoDepth;
+    rst_n              = 1'b0;
+    abort              = 1'b0;
+    abort_watch        = 1'b0;
+    desc_req_valid     = 1'b0;
+    desc_req_addr      = '0;
+    rec_req_valid      = 1'b0;
+    rec_req_addr       = '0;
+    rec_req_data       = '0;
+    xfer_req_valid     = 1'b0;
+    xfer_req           = '0;
+    st_valid           = 1'b0;
+    st_data            = '0;
+    st_poison          = '0;
+    load_ready_percent = 100;
+    set_traffic(100, 4);
+    repeat (4) @(posedge clk);
+    check_reset_outputs();
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    desc_case(RespOkay, "descriptor fetch");
+    desc_case(RespOkay, "descriptor fetch again");
+    record_case(RespOkay, "record write");
+    record_case(RespOkay, "record write again");
+    load_sweep();
+    param_case();
+    store_sweep();
+    shared_channel_case();
+    load_range_case();
+    load_error_case(RespSlvErr);
+    load_error_case(RespDecErr);
+    store_error_case(RespSlvErr);
+    store_error_case(RespDecErr);
+    desc_case(RespSlvErr, "descriptor SLVERR");
+    desc_case(RespDecErr, "descriptor DECERR");
+    record_case(RespSlvErr, "record SLVERR");
+    record_case(RespDecErr, "record DECERR");
+    poison_store_case();
+    pack_copy_case();
+    abort_load_case();
+    abort_store_case(1'b0);
+    abort_store_case(1'b1);
+    flip_case(0);
+    flip_case(1);
+    flip_store_case();
+    flip_total_case();
+    abort_setup_case();
+    throughput_case();
+    reset_case();
+    wait_idle();
+    check(credits == StoreFifoDepth, "every store credit returned");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "DMA unit test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,133 @@
+// One copy of the DMA burst address and length generator
+`include "ond_assert.svh"
+
+module ond_dma_burst
+  import ond_pkg::*;
+#(
+    parameter bit Invert = 1'b0,  // hold every register inverted
+    localparam int unsigned LogBeatBytes = $clog2(AxiStrbWidth),
+    localparam int unsigned BitCountWidth = PosWidth + 1 + 6,
+    localparam int unsigned ByteCountWidth = BitCountWidth - 3,
+    localparam int unsigned BeatCountWidth = ByteCountWidth - LogBeatBytes + 1,
+    localparam int unsigned BeatAddrWidth = AxiAddrWidth - LogBeatBytes
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       start_i,
+    input  addr_t                      addr_i,
+    input  logic  [               5:0] width_i,
+    input  logic  [        PosWidth:0] count_i,
+    input  logic                       next_i,
+    output logic                       valid_o,
+    output addr_t                      addr_o,
+    output logic  [               7:0] len_o,
+    output logic  [BeatCountWidth-1:0] beats_o
+);
+
+  localparam int unsigned BurstBits = 4;  // 16-beat bursts, aligned
+
+  typedef logic [BeatAddrWidth-1:0] beat_addr_t;
+  typedef logic [BitCountWidth-1:0] bit_count_t;
+  typedef logic [BeatCountWidth-1:0] beat_count_t;
+
+  // STORED STATE (inverted in the second copy)
+  logic        [LogBeatBytes-1:0] offset_q;
+  bit_count_t                     bits_q;
+  beat_addr_t                     beat_addr_q;
+  beat_count_t                    left_q;
+  beat_count_t                    total_q;
+  logic                           setup_q;
+
+  logic        [LogBeatBytes-1:0] offset;
+  bit_count_t                     bits;
+  beat_addr_t                     beat_addr;
+  beat_count_t                    left;
+  beat_count_t                    total;
+
+  assign offset    = Invert ? ~offset_q : offset_q;
+  assign bits      = Invert ? ~bits_q : bits_q;
+  assign beat_addr = Invert ? ~beat_addr_q : beat_addr_q;
+  assign left      = Invert ? ~left_q : left_q;
+  assign total     = Invert ? ~total_q : total_q;
+
+  // SETUP
+  logic        [ByteCountWidth:0] end_offset;
+  beat_count_t                    beats_needed;
+
+  assign end_offset = (ByteCountWidth + 1)'(offset)
+      + (ByteCountWidth + 1)'(bits >> 3) - (ByteCountWidth + 1)'(1);
+  assign beats_needed = BeatCountWidth'(end_offset >> LogBeatBytes) + BeatCountWidth'(1);
+
+  // BURST SPLIT
+  // Bursts after the first start on a 16-beat boundary, so none crosses 4 KB.
+  logic        [BurstBits-1:0] room;
+  beat_count_t                 len;
+  beat_addr_t                  beat_addr_next;
+
+  assign room = ~beat_addr[BurstBits-1:0];
+  assign len = ((left - BeatCountWidth'(1)) < BeatCountWidth'(room))
+      ? left - BeatCountWidth'(1)
+      : BeatCountWidth'(room);
+  assign beat_addr_next = {beat_addr[BeatAddrWidth-1:BurstBits] + 1'b1, {BurstBits{1'b0}}};
+
+  // REGISTERS
+  logic [LogBeatBytes-1:0] offset_d;
+  bit_count_t bits_d;
+  beat_addr_t beat_addr_d;
+  beat_count_t left_d;
+  beat_count_t total_d;
+
+  always_comb begin
+    offset_d    = offset;
+    bits_d      = bits;
+    beat_addr_d = beat_addr;
+    left_d      = left;
+    total_d     = total;
+    if (start_i) begin
+      offset_d    = addr_i[LogBeatBytes-1:0];
+      bits_d      = bit_count_t'(count_i) * bit_count_t'(width_i);
+      beat_addr_d = addr_i[AxiAddrWidth-1:LogBeatBytes];
+      left_d      = '0;
+    end else if (setup_q) begin
+      left_d  = beats_needed;
+      total_d = beats_needed;
+    end else if (next_i) begin
+      beat_addr_d = beat_addr_next;
+      left_d      = left - len - BeatCountWidth'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q    <= Invert ? '1 : '0;
+      bits_q      <= Invert ? '1 : '0;
+      beat_addr_q <= Invert ? '1 : '0;
+      left_q      <= Invert ? '1 : '0;
+      total_q     <= Invert ? '1 : '0;
+      setup_q     <= 1'b0;
+    end else begin
+      offset_q    <= Invert ? ~offset_d : offset_d;
+      bits_q      <= Invert ? ~bits_d : bits_d;
+      beat_addr_q <= Invert ? ~beat_addr_d : beat_addr_d;
+      left_q      <= Invert ? ~left_d : left_d;
+      total_q     <= Invert ? ~total_d : total_d;
+      setup_q     <= start_i;
+    end
+  end
+
+  // OUTPUTS
+  assign valid_o = !setup_q && (left != '0);
+  assign addr_o  = {beat_addr, {LogBeatBytes{1'b0}}};
+  assign len_o   = 8'(len);
+  assign beats_o = total;
+
+  // ASSERTIONS
+  // Only the primary copy is checked, because a fault in the inverted copy is
+  // an event the compare must report, not a design error.
+  if (!Invert) begin : gen_checks
+    `OND_ASSERT(BurstNextOnlyWhenValid, next_i |-> valid_o)
+    `OND_ASSERT(BurstLenInRange, valid_o |-> (len < BeatCountWidth'(16)))
+    `OND_ASSERT(BurstNoStartWhileSetup, start_i |-> !setup_q)
+  end
+
+endmodule
