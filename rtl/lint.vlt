@@ -4,7 +4,7 @@
 lint_off -rule SYNCASYNCNET
 // Every unit is read through one package; a sub-block need not use all of it.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ond_pkg.sv"
-// Verilator asks for file and module names to match; the macro models keep
-// the platform's names.
+// The macro models keep the platform's module names, which differ from
+// their file names.
 lint_off -rule DECLFILENAME -file "*fakeregfile_128x64.sv"
 lint_off -rule DECLFILENAME -file "*fakeram7_2048x39.sv"
