@@ -14,6 +14,12 @@ sequencer/ond_seq_pkg.sv
 sequencer/ond_seq_agen.sv
 sequencer/ond_param_gen.sv
 sequencer/ond_seq.sv
+checker/ond_chk_horner.sv
+checker/ond_chk_group.sv
+checker/ond_chk_combine.sv
+checker/ond_chk_setup.sv
+checker/ond_chk_shadow.sv
+checker/ond_chk_bind.sv
 checker/ond_checker.sv
 dma/ond_dma_burst.sv
 dma/ond_dma_unpack.sv

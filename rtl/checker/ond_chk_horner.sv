@@ -1,0 +1,152 @@
+// One evaluation lane: interleaved Horner chains circulating through a Montgomery multiplier
+`include "ond_assert.svh"
+
+module ond_chk_horner
+  import ond_pkg::*;
+#(
+    parameter int unsigned RingDepth = 16
+) (
+    input  logic  clk_i,
+    input  logic  rst_ni,
+    input  logic  flush_i,
+    input  coef_t p_i,
+    input  coef_t p_inv_neg_i,
+    // ring head
+    input  logic  pop_i,        // a coefficient joins the chain at the head
+    input  logic  final_i,      // last coefficient of that chain
+    input  logic  last_i,       // last coefficient of the stream
+    input  coef_t coef_i,
+    input  coef_t factor_i,     // step factor, chain factor or Montgomery one
+    // lane sum of a finished stream
+    output logic  sum_valid_o,
+    output coef_t sum_o
+);
+
+  localparam int unsigned TailDepth = RingDepth - 1 - MulLatency;
+
+  typedef struct packed {
+    logic live;
+    logic final_step;
+    logic last;
+  } ring_tag_t;
+
+  function automatic coef_t add_mod(coef_t a, coef_t b, coef_t p);
+    coef_t sum;
+    logic [CoefWidth:0] reduced;
+    sum = a + b;
+    reduced = {1'b0, a} + {1'b0, b} - {1'b0, p};
+    return reduced[CoefWidth] ? coef_t'(sum) : coef_t'(reduced);
+  endfunction
+
+  // HEAD AND ADD STAGE
+  coef_t     [TailDepth-1:0] tail_value_q;
+  logic      [TailDepth-1:0] tail_live_q;
+  coef_t                     head_value;
+  logic                      head_live;
+  coef_t                     sum_q;
+  coef_t                     factor_q;
+  logic                      mul_valid_q;
+  ring_tag_t                 tag_q;
+
+  assign head_value = tail_value_q[TailDepth-1];
+  assign head_live  = tail_live_q[TailDepth-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q       <= '0;
+      factor_q    <= '0;
+      mul_valid_q <= 1'b0;
+      tag_q       <= '0;
+    end else if (flush_i) begin
+      mul_valid_q <= 1'b0;
+      tag_q       <= '0;
+    end else begin
+      sum_q            <= add_mod(head_live ? head_value : '0, pop_i ? coef_i : '0, p_i);
+      factor_q         <= factor_i;
+      mul_valid_q      <= pop_i || head_live;
+      tag_q.live       <= pop_i ? !final_i : head_live;
+      tag_q.final_step <= pop_i && final_i;
+      tag_q.last       <= pop_i && last_i;
+    end
+  end
+
+  // MULTIPLIER
+  logic                       product_valid;
+  coef_t                      product;
+  coef_t                      unused_quotient;
+  logic                       unused_reduced;
+  logic                       unused_low_nonzero;
+  ring_tag_t [MulLatency-1:0] tag_line_q;
+  ring_tag_t                  product_tag;
+
+  ond_mont_mul u_mul (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (mul_valid_q),
+      .a_i          (sum_q),
+      .b_i          (factor_q),
+      .p_i          (p_i),
+      .p_inv_neg_i  (p_inv_neg_i),
+      .valid_o      (product_valid),
+      .product_o    (product),
+      .quotient_o   (unused_quotient),
+      .reduced_o    (unused_reduced),
+      .low_nonzero_o(unused_low_nonzero)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_line_q <= '0;
+    end else if (flush_i) begin
+      tag_line_q <= '0;
+    end else begin
+      tag_line_q <= {tag_line_q[MulLatency-2:0], tag_q};
+    end
+  end
+
+  assign product_tag = tag_line_q[MulLatency-1];
+
+  // TAIL BACK TO THE HEAD
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_value_q <= '0;
+      tail_live_q  <= '0;
+    end else if (flush_i) begin
+      tail_live_q <= '0;
+    end else begin
+      tail_value_q <= {tail_value_q[TailDepth-2:0], product};
+      tail_live_q  <= {tail_live_q[TailDepth-2:0], product_tag.live};
+    end
+  end
+
+  // LANE ACCUMULATOR
+  coef_t lane_acc_q;
+  coef_t lane_acc_next;
+
+  assign lane_acc_next = add_mod(lane_acc_q, product, p_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_acc_q  <= '0;
+      sum_valid_o <= 1'b0;
+      sum_o       <= '0;
+    end else if (flush_i) begin
+      lane_acc_q  <= '0;
+      sum_valid_o <= 1'b0;
+    end else begin
+      sum_valid_o <= product_tag.last;
+      if (product_tag.last) begin
+        lane_acc_q <= '0;
+        sum_o      <= lane_acc_next;
+      end else if (product_tag.final_step) begin
+        lane_acc_q <= lane_acc_next;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `OND_ASSERT(HornerProductAligned, (product_tag.live || product_tag.final_step) |-> product_valid)
+  `OND_ASSERT(HornerLastIsFinal, product_tag.last |-> product_tag.final_step)
+  `OND_ASSERT_KNOWN(HornerSumKnown, sum_valid_o, sum_o)
+
+endmodule

@@ -1,0 +1,210 @@
+// Slot shadows: retires checker commands in order and compares stream results
+`include "ond_assert.svh"
+
+module ond_chk_shadow
+  import ond_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     flush_i,
+    input  coef_t    p_i,
+    input  coef_t    p_inv_neg_i,
+    // oldest command, with its stream result where it has one
+    input  logic     op_valid_i,
+    input  chk_op_e  op_i,
+    input  slot_id_t dst_i,
+    input  slot_id_t a_i,
+    input  slot_id_t b_i,
+    input  coef_t    value_i,
+    input  logic     start_ok_i,   // entropy word and table port free
+    output logic     op_done_o,
+    output logic     start_o,
+    output logic     mismatch_o,
+    output logic     busy_o
+);
+
+  function automatic coef_t add_mod(coef_t a, coef_t b, coef_t p);
+    coef_t sum;
+    logic [CoefWidth:0] reduced;
+    sum = a + b;
+    reduced = {1'b0, a} + {1'b0, b} - {1'b0, p};
+    return reduced[CoefWidth] ? coef_t'(sum) : coef_t'(reduced);
+  endfunction
+
+  function automatic coef_t sub_mod(coef_t a, coef_t b, coef_t p);
+    logic  [CoefWidth:0] difference;
+    coef_t               corrected;
+    difference = {1'b0, a} - {1'b0, b};
+    corrected  = a - b + p;
+    return difference[CoefWidth] ? corrected : coef_t'(difference);
+  endfunction
+
+  // SHADOWS
+  coef_t [NumSlots-1:0] shadow_q;
+  logic [NumSlots-1:0] known_q;
+
+  // COMMAND CLASSES
+  logic arithmetic;
+  logic fast_done;
+  logic alu_start;
+
+  always_comb begin
+    arithmetic = 1'b0;
+    unique case (op_i)
+      ChkCopy, ChkMul, ChkMac, ChkAdd, ChkSub: arithmetic = 1'b1;
+      default: arithmetic = 1'b0;
+    endcase
+  end
+
+  // ARITHMETIC UNIT
+  logic                      alu_busy_q;
+  chk_op_e                   alu_op_q;
+  slot_id_t                  alu_dst_q;
+  coef_t                     alu_a_q;
+  coef_t                     alu_b_q;
+  coef_t                     alu_d_q;
+  logic                      alu_first_q;
+  logic     [MulLatency-1:0] mul_line_q;
+  logic                      alu_finish;
+  coef_t                     alu_result;
+  coef_t                     product;
+  logic                      product_valid;
+  coef_t                     unused_quotient;
+  logic                      unused_reduced;
+  logic                      unused_low_nonzero;
+
+  assign alu_start = op_valid_i && !alu_busy_q && arithmetic;
+  assign fast_done = op_valid_i && !alu_busy_q && !arithmetic && (op_i != ChkStart || start_ok_i);
+
+  ond_mont_mul u_mul (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (alu_first_q && (alu_op_q == ChkMul || alu_op_q == ChkMac)),
+      .a_i          (alu_a_q),
+      .b_i          (alu_b_q),
+      .p_i          (p_i),
+      .p_inv_neg_i  (p_inv_neg_i),
+      .valid_o      (product_valid),
+      .product_o    (product),
+      .quotient_o   (unused_quotient),
+      .reduced_o    (unused_reduced),
+      .low_nonzero_o(unused_low_nonzero)
+  );
+
+  always_comb begin
+    alu_finish = 1'b0;
+    alu_result = alu_a_q;
+    unique case (alu_op_q)
+      ChkAdd: begin
+        alu_finish = alu_first_q;
+        alu_result = add_mod(alu_a_q, alu_b_q, p_i);
+      end
+      ChkSub: begin
+        alu_finish = alu_first_q;
+        alu_result = sub_mod(alu_a_q, alu_b_q, p_i);
+      end
+      ChkMul: begin
+        alu_finish = mul_line_q[MulLatency-1];
+        alu_result = product;
+      end
+      ChkMac: begin
+        alu_finish = mul_line_q[MulLatency-1];
+        alu_result = add_mod(alu_d_q, product, p_i);
+      end
+      default: begin
+        alu_finish = alu_first_q;
+        alu_result = alu_a_q;
+      end
+    endcase
+    alu_finish = alu_finish && alu_busy_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alu_busy_q  <= 1'b0;
+      alu_op_q    <= ChkCopy;
+      alu_dst_q   <= '0;
+      alu_a_q     <= '0;
+      alu_b_q     <= '0;
+      alu_d_q     <= '0;
+      alu_first_q <= 1'b0;
+      mul_line_q  <= '0;
+    end else if (flush_i) begin
+      alu_busy_q  <= 1'b0;
+      alu_first_q <= 1'b0;
+      mul_line_q  <= '0;
+    end else begin
+      alu_first_q <= alu_start;
+      mul_line_q <= {
+        mul_line_q[MulLatency-2:0], alu_first_q && (alu_op_q == ChkMul || alu_op_q == ChkMac)
+      };
+      if (alu_start) begin
+        alu_busy_q <= 1'b1;
+        alu_op_q   <= op_i;
+        alu_dst_q  <= dst_i;
+        alu_a_q    <= shadow_q[a_i];
+        alu_b_q    <= shadow_q[b_i];
+        alu_d_q    <= shadow_q[dst_i];
+      end else if (alu_finish) begin
+        alu_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // RETIRE
+  assign op_done_o = fast_done || alu_finish;
+  assign start_o   = fast_done && (op_i == ChkStart);
+  assign busy_o    = alu_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q   <= '0;
+      known_q    <= '0;
+      mismatch_o <= 1'b0;
+    end else if (flush_i) begin
+      known_q    <= '0;
+      mismatch_o <= 1'b0;
+    end else begin
+      mismatch_o <= 1'b0;
+      if (alu_finish) begin
+        shadow_q[alu_dst_q] <= alu_result;
+        known_q[alu_dst_q]  <= 1'b1;
+      end
+      if (fast_done) begin
+        unique case (op_i)
+          ChkStart, ChkEnd: known_q <= '0;
+          ChkEval, ChkCapture: begin
+            shadow_q[a_i] <= value_i;
+            known_q[a_i]  <= 1'b1;
+          end
+          // A compare against a shadow that was never set fails safe
+          ChkCompareEval, ChkCompareCapture: begin
+            mismatch_o <= !known_q[a_i] || (shadow_q[a_i] != value_i);
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ASSERTIONS
+  logic reads_a;
+  logic reads_b;
+
+  assign reads_a = op_valid_i && (arithmetic || op_i == ChkCompareEval
+                                  || op_i == ChkCompareCapture);
+  assign reads_b = op_valid_i && (op_i == ChkMul || op_i == ChkMac || op_i == ChkAdd
+                                  || op_i == ChkSub);
+
+  if (NumSlots < (1 << SlotIdWidth)) begin : gen_slot_range
+    `OND_ASSERT(
+        ShadowSlotInRange,
+        op_valid_i |-> (int'(a_i) < NumSlots) && (int'(b_i) < NumSlots) && (int'(dst_i) < NumSlots))
+  end
+  `OND_ASSERT(ShadowKnownA, (reads_a && !alu_busy_q) |-> known_q[a_i])
+  `OND_ASSERT(ShadowKnownB, (reads_b && !alu_busy_q) |-> known_q[b_i])
+  `OND_ASSERT(ShadowKnownAcc, (op_valid_i && op_i == ChkMac && !alu_busy_q) |-> known_q[dst_i])
+  `OND_ASSERT(ShadowProductAligned, mul_line_q[MulLatency-1] |-> product_valid)
+  `OND_ASSERT_KNOWN(ShadowDoneKnown, 1'b1, op_done_o)
+
+endmodule
