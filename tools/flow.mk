@@ -11,8 +11,10 @@ ELAB         := gatesyn lint --rules chip --no-latches --top ond_top
 ELAB_TRUSTED := --ours
 SYNTH        := gatesyn
 SYNTH_VERSION := gatesyn --version
+SYNTH_SCRIPT := tools/synth.tcl
+SYNTH_SUMMARY := grep -h "^Note: \[FLOW-040\]"
 
-PNR_EXE      := /usr/local/bin/laypnr
+PNR_EXE      := $(shell command -v laypnr)
 EQUIV        := eqcheck
 
 # Every tool the checks call must be present, or the run fails
