@@ -23,7 +23,7 @@ TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 
 .PHONY: all ci lint test elab unit top vectors synth pnr formal clean
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -36,14 +36,14 @@ ci: tools-present
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall rtl/lint.vlt -F rtl/ond_$*.f -F rtl/ond_macros.f --top-module ond_top
 	slang -F rtl/ond_$*.f -F rtl/ond_macros.f --top ond_top
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB) $(foreach model,$(shell cat rtl/ond_macros.f),$(ELAB_TRUSTED) rtl/$(model)) -F rtl/ond_$*.f
 
 # TESTS
@@ -85,6 +85,48 @@ vectors:
 	@mkdir -p $(BUILD_DIR)/vectors
 	$(PYTHON) dv/scripts/gen_vectors.py --out $(BUILD_DIR)/vectors
 	diff -r -q $(BUILD_DIR)/vectors dv/tests/cases
+
+# SYNTHESIS
+# FLOW_HOME is the flow folder of an OpenROAD-flow-scripts installation
+ASAP7_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_DIR      := $(BUILD_DIR)/synth
+
+# instance:module of every unit kept as its own level
+SYNTH_UNITS := u_host:ond_host \
+               u_dma:ond_dma \
+               u_seq:ond_seq \
+               u_param_gen:ond_param_gen \
+               u_scratchpad:ond_scratchpad \
+               u_twiddle:ond_twiddle \
+               u_bfly_array:ond_bfly_array \
+               u_checker:ond_checker
+
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	$(SYNTH) $(SYNTH_SCRIPT) ond_top rtl/ond_$*.f syn/ond_top.sdc \
+	  $(SYNTH_DIR)/$* $(ASAP7_PLATFORM) $(SYNTH_UNITS) > $(SYNTH_DIR)/$*/synth.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
+	@$(SYNTH_SUMMARY) $(SYNTH_DIR)/$*/synth.log
+	@cat $(SYNTH_DIR)/$*/results.rpt
+
+# LAYOUT
+# One unit at a time, synthesized alone (make pnr PNR_BUILD=small PNR_UNIT=ond_twiddle)
+PNR_BUILD ?= small
+PNR_UNIT  ?= ond_bfly_array
+PNR_DIR   := $(BUILD_DIR)/pnr/$(PNR_BUILD)/$(PNR_UNIT)
+NUM_CORES ?= $(shell nproc)
+
+pnr:
+	@mkdir -p $(PNR_DIR)/synth
+	$(SYNTH) $(SYNTH_SCRIPT) $(PNR_UNIT) rtl/ond_$(PNR_BUILD).f \
+	  syn/ond_top.sdc $(PNR_DIR)/synth $(ASAP7_PLATFORM) > $(PNR_DIR)/synth/synth.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  DESIGN_NAME=$(PNR_UNIT) FLOW_VARIANT=$(PNR_BUILD) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(PNR_UNIT).v \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
 
 # FORMAL
 formal:
