@@ -9,6 +9,8 @@ common/ond_ram_sp.sv
 common/ond_fifo.sv
 scratchpad/ond_scratchpad.sv
 twiddle/ond_twiddle.sv
+butterfly/ond_bfly_predict.sv
+butterfly/ond_bfly_lane.sv
 butterfly/ond_bfly_array.sv
 sequencer/ond_seq_pkg.sv
 sequencer/ond_seq_agen.sv

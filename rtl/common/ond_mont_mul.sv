@@ -9,10 +9,156 @@ module ond_mont_mul
   input  coef_t b_i,
   input  coef_t p_i,
   input  coef_t p_inv_neg_i,
-  output logic  valid_o,          // MulLatency cycles after valid_i
-  output coef_t product_o,        // a * b * R^-1 mod p, in [0, p)
-  output coef_t quotient_o,       // m = (a * b mod R) * p_inv_neg mod R
-  output logic  reduced_o,        // final subtraction of p was applied
-  output logic  low_nonzero_o     // low half of a * b + m * p not zero
+  output logic  valid_o,       // MulLatency cycles after valid_i
+  output coef_t product_o,     // a * b * R^-1 mod p, in [0, p)
+  output coef_t quotient_o,    // m = (a * b mod R) * p_inv_neg mod R
+  output logic  reduced_o,     // final subtraction of p was applied
+  output logic  low_nonzero_o  // low half of a * b + m * p not zero
 );
+
+  `include "ond_assert.svh"
+
+  localparam int unsigned Width = CoefWidth;
+  localparam int unsigned LowWidth = 16;
+  localparam int unsigned HighWidth = Width - LowWidth;
+  localparam int unsigned WideWidth = 2 * Width;
+  localparam int unsigned LowProdWidth = 2 * LowWidth;
+  localparam int unsigned CrossWidth = LowWidth + HighWidth;
+  localparam int unsigned HighProdWidth = 2 * HighWidth;
+
+  typedef logic [LowWidth-1:0] low_t;
+  typedef logic [HighWidth-1:0] high_t;
+  typedef logic [LowProdWidth-1:0] low_prod_t;
+  typedef logic [CrossWidth-1:0] cross_t;
+  typedef logic [HighProdWidth-1:0] high_prod_t;
+  typedef logic [WideWidth-1:0] wide_t;
+
+  // Four 16x16 partial products of one full product
+  typedef struct packed {
+    low_prod_t  low_low;
+    cross_t     low_high;
+    cross_t     high_low;
+    high_prod_t high_high;
+  } partial_t;
+
+  // Partial products that reach the low Width bits only
+  typedef struct packed {
+    low_prod_t low_low;
+    high_t     low_high;
+    high_t     high_low;
+  } partial_low_t;
+
+  function automatic partial_t split_multiply(coef_t lhs, coef_t rhs);
+    partial_t result;
+    result.low_low   = low_t'(lhs) * low_t'(rhs);
+    result.low_high  = low_t'(lhs) * high_t'(rhs >> LowWidth);
+    result.high_low  = high_t'(lhs >> LowWidth) * low_t'(rhs);
+    result.high_high = high_t'(lhs >> LowWidth) * high_t'(rhs >> LowWidth);
+    return result;
+  endfunction
+
+  function automatic wide_t combine(partial_t parts);
+    wide_t outer;
+    wide_t middle;
+    outer  = {parts.high_high, parts.low_low};
+    middle = wide_t'(parts.low_high) + wide_t'(parts.high_low);
+    return outer + (middle << LowWidth);
+  endfunction
+
+  // STAGE REGISTERS
+  logic         [MulLatency-1:0] valid_q;
+  partial_t                      ab_parts_q;  // stage 1
+  wide_t                         t_q                    [2:6];  // T = a * b, stages 2 to 6
+  partial_low_t                  m_parts_q;  // stage 3
+  coef_t                         m_q                    [4:8];  // quotient, stages 4 to 8
+  partial_t                      mp_parts_q;  // stage 5
+  wide_t                         mp_q;  // stage 6
+  logic         [       Width:0] u_q;  // stage 7
+  logic                          low_nonzero_q          [7:8];
+  coef_t                         product_q;  // stage 8
+  logic                          reduced_q;
+
+  // STAGE LOGIC
+  wide_t                         t_d;
+  logic         [   WideWidth:0] sum_d;
+  coef_t                         m_d;
+  logic         [       Width:0] u_d;
+  logic         [     Width+1:0] difference_d;
+
+  // VALID PIPELINE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[MulLatency-2:0], valid_i};
+    end
+  end
+
+  // T = A * B
+  assign t_d = combine(ab_parts_q);
+
+  // M = (T mod R) * P_INV_NEG mod R
+  assign m_d = coef_t'(m_parts_q.low_low
+      + ((LowProdWidth'(m_parts_q.low_high) + LowProdWidth'(m_parts_q.high_low)) << LowWidth));
+
+  // U = (T + M * P) / R
+  assign sum_d = {1'b0, t_q[6]} + {1'b0, mp_q};
+  assign u_d = sum_d[WideWidth:Width];
+
+  // FINAL SUBTRACTION
+  assign difference_d = {1'b0, u_q} - {2'b0, p_i};
+
+  always_ff @(posedge clk_i) begin
+    // Stage 1
+    ab_parts_q <= split_multiply(a_i, b_i);
+
+    // Stage 2
+    t_q[2] <= t_d;
+
+    // Stage 3
+    t_q[3] <= t_q[2];
+    m_parts_q.low_low <= low_t'(t_q[2]) * low_t'(p_inv_neg_i);
+    m_parts_q.low_high <= high_t'(low_t'(t_q[2]) * high_t'(p_inv_neg_i >> LowWidth));
+    m_parts_q.high_low <= high_t'(high_t'(t_q[2] >> LowWidth) * low_t'(p_inv_neg_i));
+
+    // Stage 4
+    t_q[4] <= t_q[3];
+    m_q[4] <= m_d;
+
+    // Stage 5
+    t_q[5] <= t_q[4];
+    m_q[5] <= m_q[4];
+    mp_parts_q <= split_multiply(m_q[4], p_i);
+
+    // Stage 6
+    t_q[6] <= t_q[5];
+    m_q[6] <= m_q[5];
+    mp_q <= combine(mp_parts_q);
+
+    // Stage 7
+    m_q[7] <= m_q[6];
+    u_q <= u_d;
+    low_nonzero_q[7] <= |sum_d[Width-1:0];
+
+    // Stage 8
+    m_q[8] <= m_q[7];
+    low_nonzero_q[8] <= low_nonzero_q[7];
+    reduced_q <= !difference_d[Width+1];
+    product_q <= difference_d[Width+1] ? coef_t'(u_q) : coef_t'(difference_d);
+  end
+
+  assign valid_o = valid_q[MulLatency-1];
+  assign product_o = product_q;
+  assign quotient_o = m_q[8];
+  assign reduced_o = reduced_q;
+  assign low_nonzero_o = low_nonzero_q[8];
+
+  // ASSERTIONS
+  `OND_ASSERT(ModulusOdd, valid_i |-> p_i[0])
+  `OND_ASSERT(OperandsReduced, valid_i |-> (a_i < p_i) && (b_i < p_i))
+  `OND_ASSERT(ParametersStable, (|valid_q) |-> $stable(p_i) && $stable(p_inv_neg_i))
+  `OND_ASSERT(ProductReduced, valid_o |-> product_o < p_i)
+  `OND_ASSERT_KNOWN(ValidKnown, 1'b1, valid_o)
+  `OND_ASSERT_KNOWN(ProductKnown, valid_o, {product_o, quotient_o, reduced_o, low_nonzero_o})
+
 endmodule
