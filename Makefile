@@ -12,14 +12,17 @@ include tools/flow.mk
 UNIT_TESTS := bankmap:tb_bankmap \
               scratchpad:tb_scratchpad \
               twiddle:tb_twiddle \
-              butterfly:tb_bfly \
+              butterfly:tb_ond_mont_mul \
+              butterfly:tb_ond_bfly_array \
               param_gen:tb_param_gen \
               agen:tb_agen \
               dma:tb_dma \
               host:tb_host \
               checker:tb_checker
 
-TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply
+TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply \
+                   descriptor_errors widths pointwise bus_errors reset_traffic rings \
+                   registers backpressure flow_control ring_errors resident_ops random_jobs
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 
 .PHONY: all ci lint test elab unit top vectors synth pnr formal clean
@@ -51,11 +54,11 @@ unit_log = $(TEST_DIR)/$(2)/unit_$(1).log
 top_log  = $(TEST_DIR)/$(2)/top_$(1).log
 
 define unit_rule
-$(call unit_log,$(1),$(3)): FORCE
+$(call unit_log,$(2),$(3)): FORCE
 	@mkdir -p $$(dir $$@)
 	@echo "run unit $(1) ($(3))"
 	@$(SIM) -F dv/unit/$(1)/tb_$(3).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) > $$@ 2>&1; echo $$$$? > $$@.rc
-UNIT_LOGS += $(call unit_log,$(1),$(3))
+UNIT_LOGS += $(call unit_log,$(2),$(3))
 endef
 
 define top_rule

@@ -1,0 +1,10 @@
++incdir+.
+ond_tb_dpi.cpp
+ond_tb_regs_pkg.sv
+ond_tb_pkg.sv
+ond_tb_if.sv
+ond_tb_test_pkg.sv
+ond_tb_axi_mem.sv
+ond_tb_axi_checker.sv
+ond_tb_entropy.sv
+tb_top.sv
