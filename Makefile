@@ -25,7 +25,7 @@ TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply \
                    registers backpressure flow_control ring_errors resident_ops random_jobs
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 
-.PHONY: all ci lint test elab unit top vectors synth pnr formal clean
+.PHONY: all ci lint test elab unit top vectors synth pnr formal mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
@@ -35,6 +35,7 @@ ci: tools-present
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) mutants
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -130,6 +131,11 @@ pnr:
 	  DESIGN_NAME=$(PNR_UNIT) FLOW_VARIANT=$(PNR_BUILD) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(PNR_UNIT).v \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
+
+# MUTANTS
+# Planted one-line faults, each applied to a copy of the tree (dv/mutants)
+mutants:
+	$(PYTHON) dv/mutants/run.py
 
 # FORMAL
 formal:

@@ -1,0 +1,184 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each row below is a case they worked through
+that broke the plan, the fix taken into the design, and the test or run
+that covers it. A second review of the plan added the cases S1 to S6.
+Test names are top-level tests (``make test``, ``+test=NAME``) unless a unit
+is named.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A job leaves an NTT result resident without a compare, and the next job
+       takes the faulty value as its shadow, so a consistent but wrong product
+       is released.
+     - high
+     - Every slot a job writes is compared before any STORE of it and before
+       the job's success record.
+     - fault_r1_resident
+   * - R2
+     - A flipped crossbar select feeds x as y. Residues stay consistent, the
+       port addresses match and SECDED encodes the wrong value.
+     - high
+     - Both address generator copies drive every steering control to its
+       point of use and are compared there.
+     - fault_r2_select, fault_campaign, unit butterfly (control-copy flips)
+   * - R3
+     - A PARAM in a job of seven commands: r is read from a set that is being
+       rewritten.
+     - medium
+     - A job that holds a PARAM holds nothing else; any other mix is a
+       descriptor error.
+     - descriptor_errors
+   * - R4
+     - A COEF load in bit-reversed order cannot be evaluated by the Horner
+       lanes.
+     - medium
+     - Bit-reversed order is allowed for NTT data only.
+     - descriptor_errors
+   * - R5
+     - W built with the lg n bit reversal of F breaks every inverse transform.
+     - medium
+     - W[k] = omega^(-brv'(k)) with brv' over lg n - 1 bits.
+     - unit param_gen, unit agen, roundtrip
+   * - R6
+     - One wrong loaded twiddle word, or a wrong R^2, passes the psi^n check
+       and gives wrong products with success records. A PARAM hit by SLVERR
+       leaves a half-old table.
+     - high
+     - Tables and constants are generated on chip through a residue-checked
+       lane with chain-end checks. The set is invalid from the start of PARAM
+       until every check passes.
+     - unit param_gen (wrong psi, wrong constant, lane flips), bus_errors
+   * - R7
+     - A read-address mismatch or double error during a STORE: nothing blocks
+       the lanes, which drain the bad coefficient into W beats with strobes.
+     - high
+     - A poison bit per coefficient. The beat holding it and every later beat
+       of the store go out with zero strobes, and the record says the
+       destination was partly written.
+     - fault_r7_store, unit dma (poison in mid-store)
+   * - R8
+     - A flip in y before w*y escapes the output residue check when w = 0 mod
+       127, and the root check sees it with probability 2/n.
+     - high
+     - Every multiplier operand register is checked against its residue where
+       it is consumed, and the low half of T + m*p must be zero.
+     - unit butterfly (y flip with w a multiple of 127), fault_campaign
+   * - R9
+     - A ring halts while its next descriptor sits in prefetch. The job runs on
+       a halted ring, or is lost if the consumer index moved at fetch.
+     - high
+     - The consumer index advances only when the job's final record is written;
+       the ring is checked again when the prefetched job is due.
+     - unit host, ring proof (make formal), prefetch_discard
+   * - R10
+     - A stored double error in a twiddle word: every job on every ring that
+       uses the set aborts, retries and halts in turn.
+     - medium
+     - A double error in a parameter set or in a slot that is not a
+       destination invalidates it, the record names it, and the job is not
+       retried.
+     - fault_r10_twiddle_ecc
+   * - R11
+     - One twiddle port gives one word a cycle; the large build's layers with
+       d < B and the final pass need four.
+     - critical
+     - B twiddle banks, entry k in bank k mod B.
+     - target_busy, target_multiply, unit twiddle
+   * - R12
+     - Single-copy DMA address and length registers: a flipped load address
+       brings in self-consistent wrong data.
+     - high
+     - Address and length generation duplicated and compared at every AR and
+       AW handshake.
+     - unit dma (address and length copy flips)
+   * - R13
+     - A fault with four bursts outstanding: draining, then scrubbing, then the
+       record takes over 200 cycles, and a full completion ring makes it
+       unbounded.
+     - high
+     - Scrub in parallel with the drains, the record as soon as the write
+       channel is free, completion entries reserved before a job starts.
+     - recovery, cpl_ring_full
+   * - R14
+     - A serial combine of the Horner partial sums takes about 224 cycles.
+     - medium
+     - Log-depth combine with the powers of r ready before the stream ends.
+     - unit checker (compare latency), target_multiply
+   * - R15
+     - A STORE width below the bit length of p truncates coefficients.
+     - low
+     - Descriptor error.
+     - descriptor_errors
+   * - R16
+     - Target 2 read two ways, 996 or 1,021 cycles.
+     - low
+     - The tests enforce 996.
+     - target_multiply (large)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A fault during a STORE leaves the destination partly written, and a
+       retry that loads from it computes a consistent wrong product.
+     - high
+     - Not fixed. The fix needs the store data staged in checked memory before
+       the first AW. Listed as a known issue.
+     - store_fault_retry
+   * - S2
+     - Synthesis merges the duplicated counters and data paths, so the
+       comparators fold away in silicon.
+     - high
+     - Check copies are held inverted in their registers, and synthesis keeps
+       equal registers apart. The synthesis run reports every register's fate.
+     - make synth (register report); a netlist flip test is not yet written
+   * - S3
+     - A job that fails without a detector (SLVERR in a LOAD) leaves a half
+       written slot marked valid.
+     - high
+     - Every job that ends in an error invalidates and zeroes every destination
+       slot it names.
+     - load_error_slot
+   * - S4
+     - A prefetched descriptor runs after software disables its ring, edits the
+       entry and enables the ring again.
+     - high
+     - Disabling or halting a ring, or writing its base or size, discards a
+       fetched descriptor that has not started.
+     - prefetch_discard, unit host
+   * - S5
+     - A reset of the engine alone leaves AXI bursts open, and later traffic is
+       taken as part of them.
+     - medium
+     - CTRL.STOP and STATUS.STOPPED; the engine is reset alone only when
+       stopped, otherwise with the attached port.
+     - reset_idle, reset_busy
+   * - S6
+     - After a failed completion-record write the finished job runs again.
+     - high
+     - The consumer index advances on the record's write response whatever its
+       code; the record is kept in FATAL_RECORD0-3.
+     - record_write_error

@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+A mutant is killed when its test fails at run time: a failed check, a failed
+assertion or the testbench's cycle watchdog. A build error or a wall-clock
+time-out is not a kill.
+"""
+
+import concurrent.futures
+import csv
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = pathlib.Path(__file__).parent
+WORK = ROOT / "build" / "mutants"
+BUILD = "large"
+TIME_LIMIT = 600
+COUNT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+
+
+def listed(name):
+    path = HERE / name
+    if not path.exists():
+        return {}
+    entries = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            key, _, reason = line.partition(" ")
+            entries[key] = reason.strip()
+    return entries
+
+
+def run(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in ("rtl", "dv", "tools", "Makefile"):
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, copy / item)
+
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    kind, _, name = row["test"].partition("_")
+    log = f"build/test/{BUILD}/{kind}_{name}.log"
+    try:
+        subprocess.run(["make", "-C", str(copy), log], capture_output=True, timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    text = (copy / log).read_text(errors="replace") if (copy / log).exists() else ""
+    code = (copy / (log + ".rc")).read_text().strip() if (copy / (log + ".rc")).exists() else ""
+    counts = COUNT.findall(text)
+    if counts and int(counts[-1][1]) > 0:
+        return "killed"
+    if "watchdog" in text.lower() or re.search(r"(ERROR|FATAL|Error|Fatal).*\n\s*Time:", text):
+        return "killed"
+    if code == "0" and counts:
+        return "survived"
+    return "build error"
+
+
+def main():
+    enabled = listed("enabled.txt")
+    waived = listed("waived.txt")
+    with (HERE / "table.tsv").open() as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+        rows = [row for row in csv.DictReader(lines, delimiter="\t") if row["unit"] in enabled]
+    survivors = 0
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        verdicts = list(pool.map(run, rows))
+    for row, verdict in zip(rows, verdicts):
+        if verdict == "survived" and row["id"] in waived:
+            verdict = "survived, waived: " + waived[row["id"]]
+        elif verdict in ("survived", "time-out", "build error", "line gone"):
+            survivors += 1
+        print(f"{row['id']} {row['unit']:10s} {row['test']:24s} {verdict}", flush=True)
+    print(f"{len(rows) - survivors} passed, {survivors} failed")
+    return 1 if survivors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
