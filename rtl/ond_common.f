@@ -15,6 +15,15 @@ butterfly/ond_bfly_array.sv
 sequencer/ond_seq_pkg.sv
 sequencer/ond_seq_agen.sv
 sequencer/ond_param_gen.sv
+sequencer/ond_seq_validate.sv
+sequencer/ond_seq_job.sv
+sequencer/ond_seq_plan.sv
+sequencer/ond_seq_tags.sv
+sequencer/ond_seq_param.sv
+sequencer/ond_seq_result.sv
+sequencer/ond_seq_recover.sv
+sequencer/ond_seq_pipe.sv
+sequencer/ond_seq_ctrl.sv
 sequencer/ond_seq.sv
 checker/ond_chk_horner.sv
 checker/ond_chk_group.sv

@@ -4,6 +4,7 @@ module ond_param_gen
 (
     input  logic         clk_i,
     input  logic         rst_ni,
+    input  logic         abort_i,            // back to idle, set left invalid
     input  logic         start_i,
     input  logic         set_i,
     input  param_block_t block_i,
@@ -338,7 +339,7 @@ module ond_param_gen
     if (!rst_ni) begin
       tw_wr_o <= '0;
     end else begin
-      tw_wr_o.valid <= write_table;
+      tw_wr_o.valid <= write_table && !abort_i;
       tw_wr_o.set   <= set_q;
       tw_wr_o.index <= write_index;
       tw_wr_o.value <= write_value;
@@ -428,6 +429,10 @@ module ond_param_gen
     endcase
     if (fail_q && state_q != StIdle && state_q != StFail && state_q != StFinish && tag_empty) begin
       state_d = StFail;
+    end
+    if (abort_i) begin
+      state_d   = StIdle;
+      segment_d = SegF;
     end
   end
 
@@ -674,10 +679,10 @@ module ond_param_gen
       const_wr_o       <= '0;
       set_validate_o   <= 1'b0;
     end else begin
-      done_o <= (state_q == StFinish) || (state_q == StFail);
-      ok_o <= (state_q == StFinish) && !fail_q;
-      const_wr_valid_o <= (state_q == StFinish) && !fail_q;
-      set_validate_o <= (state_q == StFinish) && !fail_q;
+      done_o <= ((state_q == StFinish) || (state_q == StFail)) && !abort_i;
+      ok_o <= (state_q == StFinish) && !fail_q && !abort_i;
+      const_wr_valid_o <= (state_q == StFinish) && !fail_q && !abort_i;
+      set_validate_o <= (state_q == StFinish) && !fail_q && !abort_i;
       const_wr_o <= '{
           p: p_q,
           p_inv_neg: p_inv_neg_q,
@@ -693,9 +698,10 @@ module ond_param_gen
   // ASSERTIONS
   `OND_ASSERT(ParamResultExpected, !(lane_valid_i && busy_o && tag_empty))
   `OND_ASSERT(ParamStartIdle, !(start_i && busy_o))
+  `OND_ASSERT(ParamAbortToIdle, abort_i |=> !busy_o && !set_validate_o && !done_o)
   `OND_ASSERT(ParamOneWritePerCycle, !(result && state_q == StSegStart && segment_q != SegP))
 
   logic unused_inputs;
-  assign unused_inputs = ^{lane_out1_i, tag_count, block_q.p_inv_neg};
+  assign unused_inputs = ^{lane_out1_i, lane_out0_i.residue, tag_count, block_q.p_inv_neg};
 
 endmodule

@@ -5,6 +5,7 @@ module ond_seq_agen
 (
     input  logic   clk_i,
     input  logic   rst_ni,
+    input  logic   abort_i,
     input  logic   start_i,
     input  pass_t  pass_i,
     output logic   ready_o,
@@ -181,6 +182,18 @@ module ond_seq_agen
       layers_left_q <= '0;
       first_layer_q <= 1'b0;
       table_base_q  <= '0;
+    end else if (abort_i) begin
+      phase_q       <= PhaseIdle;
+      pass_q        <= '0;
+      count_q       <= '0;
+      count_end_q   <= '0;
+      linear_end_q  <= '0;
+      dist_q        <= '0;
+      mask_q        <= '0;
+      shift_q       <= '0;
+      layers_left_q <= '0;
+      first_layer_q <= 1'b0;
+      table_base_q  <= '0;
     end else begin
       phase_q       <= phase_d;
       pass_q        <= pass_d;
@@ -317,7 +330,7 @@ module ond_seq_agen
   assign writes_dst    = is_pointwise || is_load || is_final;
   assign layer_tap_rd  = is_layer && first_layer_q && pass_q.tap_rd_en;
   assign layer_tap_wr  = is_layer && is_ntt && (layers_left_q == '0) && pass_q.tap_wr_en;
-  assign linear_tap_rd = is_linear && is_pointwise && pass_q.tap_rd_en;
+  assign linear_tap_rd = is_linear && (is_pointwise || is_store) && pass_q.tap_rd_en;
   assign linear_tap_wr = is_linear && writes_dst && pass_q.tap_wr_en;
 
   always_comb begin
@@ -372,6 +385,8 @@ module ond_seq_agen
 
   // ASSERTIONS
   `OND_ASSERT(AgenStartWhenReady, start_i |-> ready_o)
+  `OND_ASSERT(AgenNoStartInAbort, abort_i |-> !start_i)
+  `OND_ASSERT(AgenAbortToIdle, abort_i |=> !busy_o)
   `OND_ASSERT(
       AgenStartLogN,
       start_i |-> (pass_i.log_n >= log_n_t'(MinLogN)) && (pass_i.log_n <= log_n_t'(MaxLogN)))

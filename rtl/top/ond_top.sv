@@ -164,6 +164,7 @@ module ond_top
   logic                      lane_err_counter;
 
   // PARAMETER GENERATOR
+  logic         pg_abort;
   logic         pg_start;
   logic         pg_set;
   param_block_t pg_block;
@@ -371,6 +372,7 @@ module ond_top
     .lane_valid_i         (lane_valid),
     .lane_out0_i          (lane_out0),
     .lane_out1_i          (lane_out1),
+    .pg_abort_o           (pg_abort),
     .pg_start_o           (pg_start),
     .pg_set_o             (pg_set),
     .pg_block_o           (pg_block),
@@ -405,6 +407,7 @@ module ond_top
   ond_param_gen u_param_gen (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .abort_i           (pg_abort),
     .start_i           (pg_start),
     .set_i             (pg_set),
     .block_i           (pg_block),

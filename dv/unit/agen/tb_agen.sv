@@ -13,6 +13,7 @@ module tb_agen;
   // DEVICE UNDER TEST
   logic   clk;
   logic   rst_n;
+  logic   abort;
   logic   start;
   logic   armed;
   pass_t  pass;
@@ -28,6 +29,7 @@ module tb_agen;
   ond_seq_agen u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
+      .abort_i   (abort),
       .start_i   (start),
       .pass_i    (pass),
       .ready_o   (ready),
@@ -364,7 +366,8 @@ module tb_agen;
                   issue.wr0, 1'b0, "load write tap");
       end
       default: begin
-        check_tap(issue.tap_rd, TapNone, 1'b0, issue.rd_x, issue.rd_x, 1'b0, "store read tap");
+        check_tap(issue.tap_rd, current.tap_rd_en ? data_kind : TapNone, pass_last, issue.rd_x,
+                  issue.rd_x, 1'b0, "store read tap");
         check_tap(issue.tap_wr, TapNone, 1'b0, issue.rd_x, issue.rd_x, 1'b0, "store write tap");
       end
     endcase
@@ -517,6 +520,12 @@ module tb_agen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pending.delete();
+      current = '0;
+      issue_count = 0;
+      expect_busy = 1'b0;
+    end else if (abort) begin
+      // The sequencer blocks the writes still in flight
       pending.delete();
       current = '0;
       issue_count = 0;
@@ -945,6 +954,45 @@ module tb_agen;
     check_monitor(name);
   endtask
 
+  // Abort in the middle of a transform with the stalls held, as in recovery,
+  // then a load in the first cycle after the abort ends
+  task automatic test_abort(input string config_name);
+    string name;
+    poly_t coef;
+    name = {config_name, " abort"};
+    clear_monitor();
+    set_stalls(0, 100, 100);
+
+    run_pass(make_pass(PassNtt, LaneCt, 1, 0, 0, DomainCoef, 1'b0, 1'b0), 1'b0);
+    repeat (n / (4 * NumLanes) + 5) @(posedge clk);
+    check(busy && issue.valid, {name, ": transform running before the abort"});
+    set_stalls(100, 100, 100);
+    abort <= 1'b1;
+    @(posedge clk);
+    #1;
+    check(!busy && ready && !issue.valid, {name, ": idle and ready one cycle after the abort"});
+    repeat (3) @(posedge clk);
+    check(!busy && ready && !issue.valid, {name, ": idle while the abort is held"});
+
+    random_poly(coef);
+    for (int unsigned i = 0; i < n; i++) load_stream[i] = coef[i];
+    passes_started  = 0;
+    passes_finished = 0;
+    for (int slot = 0; slot < ModelSlots; slot++) begin
+      for (int unsigned i = 0; i < MaxN; i++) last_write[slot][i] = NoWrite;
+    end
+    set_stalls(0, 100, 100);
+    abort <= 1'b0;
+    pass  <= make_pass(PassLoad, LaneMul, 2, 0, 0, DomainCoef, 1'b0, 1'b0);
+    armed <= 1'b1;
+    @(posedge clk);
+    check(start, {name, ": start taken in the first cycle after the abort"});
+    armed <= 1'b0;
+    wait_idle();
+    check_slot(2, coef, {name, " load after abort"});
+    check_monitor(name);
+  endtask
+
   task automatic run_config(input longint p, input int unsigned log_size);
     string name;
     configure(p, log_size);
@@ -956,6 +1004,7 @@ module tb_agen;
     test_pointwise(name);
     test_multiply(name);
     test_reset(name);
+    test_abort(name);
     $display("%s: closest read after a write of the same position %0d cycles", name, closest_read);
   endtask
 
@@ -968,6 +1017,7 @@ module tb_agen;
     passes_started = 0;
     passes_finished = 0;
     armed = 1'b0;
+    abort = 1'b0;
     pass = '0;
     tap_read = 1'b1;
     tap_write = 1'b1;

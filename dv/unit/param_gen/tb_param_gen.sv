@@ -7,6 +7,7 @@ module tb_param_gen;
 
   logic         clk;
   logic         rst_n;
+  logic         abort;
   logic         start;
   logic         set;
   param_block_t block;
@@ -30,6 +31,7 @@ module tb_param_gen;
   ond_param_gen u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .abort_i          (abort),
       .start_i          (start),
       .set_i            (set),
       .block_i          (block),
@@ -146,6 +148,7 @@ module tb_param_gen;
   end
 
   // CHECKS
+  int unsigned last_cycles;  // of the last complete run
   int unsigned passed;
   int unsigned failed;
 
@@ -200,6 +203,7 @@ module tb_param_gen;
     if (set_validate) saw_validate = 1'b1;
     @(posedge clk);
     if (set_validate) saw_validate = 1'b1;
+    last_cycles = cycles;
     $display("%s: p=%0d n=%0d done after %0d cycles ok=%0b", name, p, n, cycles, ok_seen);
     check(ok_seen == expect_ok, {name, ": ok flag"});
     check(saw_validate == expect_ok, {name, ": set validated only on success"});
@@ -238,6 +242,60 @@ module tb_param_gen;
     end
   endtask
 
+  // Abort after a given number of cycles, held for a few cycles as the
+  // sequencer holds it through recovery
+  task automatic run_abort(input u64 p, input u64 psi, input int unsigned log_n,
+                           input u64 p_inv_neg, input logic target_set, input int unsigned abort_at,
+                           input string name);
+    int unsigned early_done;
+    int unsigned late_events;
+    model_p = p;
+    model_r_inv = pow_mod((u64'(1) << CoefWidth) % p, p - 2, p);
+    flip_at = 0;
+    clear_counts <= 1'b1;
+    @(posedge clk);
+    clear_counts <= 1'b0;
+    block <= '{
+        p: raw_t'(p),
+        psi: raw_t'(psi),
+        log_n: raw_t'(log_n),
+        p_inv_neg: raw_t'(p_inv_neg)
+    };
+    set <= target_set;
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    early_done = 0;
+    for (int unsigned cycle = 1; cycle < abort_at; cycle++) begin
+      @(posedge clk);
+      if (done || set_validate) early_done++;
+    end
+    check(early_done == 0 && busy, {name, ": still generating when the abort comes"});
+
+    abort <= 1'b1;
+    late_events = 0;
+    @(posedge clk);
+    #1;
+    check(!busy, {name, ": idle one cycle after the abort"});
+    repeat (3) begin
+      if (busy || done || set_validate || const_wr_valid || tw_wr.valid) late_events++;
+      @(posedge clk);
+      #1;
+    end
+    abort <= 1'b0;
+    repeat (ForwardDelay + 20) begin
+      if (busy || done || set_validate || const_wr_valid || tw_wr.valid || lane_ctrl.valid) begin
+        late_events++;
+      end
+      @(posedge clk);
+      #1;
+    end
+    check(
+        late_events == 0, $sformatf(
+        "%s: %0d cycles with activity, a result or a table write after the abort", name, late_events
+        ));
+  endtask
+
   initial begin
     u64 p;
     u64 psi;
@@ -245,6 +303,7 @@ module tb_param_gen;
     passed = 0;
     failed = 0;
     start = 1'b0;
+    abort = 1'b0;
     set = 1'b0;
     block = '0;
     flip_at = 0;
@@ -271,6 +330,13 @@ module tb_param_gen;
       run(p, psi, 10, p_inv_neg, 1'b1, 1'b1, 0, "small_prime_n1024");
       psi = 10302;
     end
+
+    // Aborts on n = 512 with p = 12289, then a clean run on the same set
+    run(p, psi, 9, p_inv_neg, 1'b1, 1'b1, 0, "before_abort");
+    run_abort(p, psi, 9, p_inv_neg, 1'b1, 20, "abort_in_checks");
+    run_abort(p, psi, 9, p_inv_neg, 1'b1, 900, "abort_in_tables");
+    run_abort(p, psi, 9, p_inv_neg, 1'b1, last_cycles - 1, "abort_at_finish");
+    run(p, psi, 9, p_inv_neg, 1'b1, 1'b1, 0, "after_abort");
 
     // Negative cases on n = 512 with p = 12289
     run(p + 1, psi, 9, p_inv_neg, 1'b0, 1'b0, 0, "even_modulus");

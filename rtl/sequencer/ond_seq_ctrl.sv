@@ -1,0 +1,987 @@
+// Job and command control: validation, slot tags, checker commands, recovery
+module ond_seq_ctrl
+  import ond_pkg::*;
+  import ond_seq_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // jobs and results
+    input  logic                           job_valid_i,
+    output logic                           job_ready_o,
+    input  job_t                           job_i,
+    output logic                           result_valid_o,
+    output job_result_t                    result_o,
+    output logic                           idle_o,
+    // DMA
+    output logic                           xfer_req_valid_o,
+    input  logic                           xfer_req_ready_i,
+    output xfer_req_t                      xfer_req_o,
+    input  logic                           xfer_done_i,
+    input  xfer_status_e                   xfer_status_i,
+    input  logic                           xfer_partial_i,
+    input  logic                           ld_valid_i,
+    output logic                           param_ld_ready_o,
+    input  raw_t         [   NumLanes-1:0] ld_data_i,
+    output logic                           dma_abort_o,
+    input  logic                           dma_idle_i,
+    // scratchpad
+    output logic                           sp_block_writes_o,
+    output logic                           sp_scrub_valid_o,
+    output logic         [            7:0] sp_scrub_slots_o,
+    input  logic                           sp_scrub_busy_i,
+    input  logic         [            7:0] sp_ecc_slots_i,
+    input  logic         [LogNumLanes+2:0] sp_ecc_corrected_i,
+    // twiddle store
+    output logic         [    NumSets-1:0] tw_set_invalidate_o,
+    input  param_const_t [    NumSets-1:0] tw_const_i,
+    input  logic         [    NumSets-1:0] tw_set_valid_i,
+    input  logic         [    NumSets-1:0] tw_ecc_sets_i,
+    input  logic         [LogNumLanes+1:0] tw_ecc_corrected_i,
+    // address generators
+    output logic                           agen_start_o,
+    output pass_t                          agen_pass_o,
+    output logic                           agen_hold_o,
+    output logic                           agen_flush_o,         // clears both copies
+    input  logic                           agen_ready_i,
+    input  logic                           issue_fire_i,
+    input  logic                           issue_last_i,
+    // issue pipeline
+    output logic                           load_pass_o,
+    output logic                           verify_pass_o,
+    output logic                           store_enable_o,
+    output logic                           credit_reset_o,
+    output logic                           const_load_o,
+    output coef_t                          job_p_o,
+    output coef_t                          job_p_inv_neg_o,
+    output coef_t                          job_r2_o,
+    // parameter generator
+    output logic                           pg_abort_o,
+    output logic                           pg_start_o,
+    output logic                           pg_set_o,
+    output param_block_t                   pg_block_o,
+    input  logic                           pg_busy_i,
+    input  logic                           pg_done_i,
+    input  logic                           pg_ok_i,
+    // fault checker
+    output logic                           chk_cmd_valid_o,
+    input  logic                           chk_cmd_ready_i,
+    output chk_cmd_t                       chk_cmd_o,
+    input  logic                           chk_idle_i,
+    output logic                           chk_set_o,
+    output coef_t                          chk_p_o,
+    output coef_t                          chk_p_inv_neg_o,
+    output log_n_t                         chk_log_n_o,
+    input  logic                           chk_abort_i,
+    input  detector_e                      chk_detector_i,
+    output logic                           chk_clear_o,
+    output logic                           err_parity_o
+);
+
+  `include "ond_assert.svh"
+
+  localparam int unsigned SlotCount = 1 << SlotIdWidth;
+  localparam int unsigned MaxChkCmds = 5;
+  localparam int unsigned ChkPtrWidth = 3;
+  localparam int unsigned DrainWidth = $clog2(IssueToCommit + 1);
+  localparam int unsigned ParamWords = 4;
+
+  typedef logic [SlotCount-1:0] slot_mask_t;
+
+  typedef enum logic [3:0] {
+    JobIdle    = 4'd0,
+    JobLoad    = 4'd1,
+    JobCheck   = 4'd2,
+    JobWaitChk = 4'd3,
+    JobRun     = 4'd4,
+    JobFinish  = 4'd5,
+    JobRecover = 4'd6,
+    JobResult  = 4'd7
+  } job_state_e;
+
+  typedef enum logic [2:0] {
+    PrepIdle  = 3'd0,
+    PrepCheck = 3'd1,
+    PrepEmit  = 3'd2,
+    PrepWait  = 3'd3,
+    PrepHold  = 3'd4,
+    PrepDone  = 3'd5
+  } prep_state_e;
+
+  function automatic chk_cmd_t make_chk(chk_op_e op, tap_port_e port, logic [1:0] halves,
+                                        slot_id_t dst, slot_id_t a, slot_id_t b);
+    chk_cmd_t command;
+    command.op     = op;
+    command.port   = port;
+    command.halves = halves;
+    command.dst    = dst;
+    command.a      = a;
+    command.b      = b;
+    return command;
+  endfunction
+
+  // STATE
+  job_state_e  job_state_q;
+  job_state_e  job_state_d;
+  prep_state_e prep_state_q;
+  prep_state_e prep_state_d;
+
+  job_result_t result_q;
+
+  logic        job_accept;
+  logic        recovering;
+  logic        job_active;
+  logic        finish;
+  logic        err_event;
+  logic        enter_recover;
+  logic        end_sent_q;
+  logic        param_idle;
+  logic        param_fail;
+  logic        recover_drained;
+
+  assign job_ready_o = (job_state_q == JobIdle) && !sp_scrub_busy_i;
+  assign job_accept  = job_valid_i && job_ready_o;
+  assign recovering  = (job_state_q == JobRecover);
+  assign job_active  = (job_state_q != JobIdle);
+  assign idle_o      = (job_state_q == JobIdle);
+  assign finish      = (job_state_q != JobResult) && (job_state_d == JobResult);
+
+  // JOB WORDS AND DESCRIPTOR CHECKS
+  logic         [2:0] count_q;
+  logic               set_q;
+  // n^-1 is folded into the P segment, so the lanes never take it from here
+  /* verilator lint_off UNUSEDSIGNAL */
+  param_const_t       const_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               start_checker;
+  logic               err_parity;
+  error_e             check_error;
+  logic         [2:0] check_index;
+  logic               param_only;
+  logic               param_job_q;
+  slot_mask_t         dst_mask_q;
+  logic         [2:0] prep_index_q;
+  opcode_e            cmd_opcode;
+  slot_id_t           cmd_dst;
+  slot_id_t           cmd_src_a;
+  slot_id_t           cmd_src_b;
+  logic         [5:0] cmd_width;
+  domain_e            cmd_domain;
+  order_e             cmd_order;
+  logic               cmd_set;
+  addr_t              cmd_addr;
+
+  ond_seq_job u_job (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .accept_i       (job_accept),
+      .job_i          (job_i),
+      .load_stage_i   (job_state_q == JobLoad),
+      .check_stage_i  (job_state_q == JobCheck),
+      .parity_en_i    (job_active && (job_state_q != JobLoad)),
+      .tw_const_i     (tw_const_i),
+      .tw_set_valid_i (tw_set_valid_i),
+      .count_o        (count_q),
+      .set_o          (set_q),
+      .const_o        (const_q),
+      .start_checker_o(start_checker),
+      .check_error_o  (check_error),
+      .check_index_o  (check_index),
+      .param_only_o   (param_only),
+      .param_job_o    (param_job_q),
+      .dst_mask_o     (dst_mask_q),
+      .err_parity_o   (err_parity),
+      .select_i       (prep_index_q),
+      .opcode_o       (cmd_opcode),
+      .dst_o          (cmd_dst),
+      .src_a_o        (cmd_src_a),
+      .src_b_o        (cmd_src_b),
+      .width_o        (cmd_width),
+      .domain_o       (cmd_domain),
+      .order_o        (cmd_order),
+      .cmd_set_o      (cmd_set),
+      .addr_o         (cmd_addr)
+  );
+
+  assign err_parity_o    = err_parity;
+  assign job_p_o         = const_q.p;
+  assign job_p_inv_neg_o = const_q.p_inv_neg;
+  assign job_r2_o        = const_q.r2;
+  assign const_load_o    = (job_state_q == JobCheck);
+  // The checker's set and constants are valid from the accept cycle. It
+  // takes p, -p^-1 and log2 n of the set.
+  logic         chk_set;
+  logic         chk_set_q;
+  logic         start_now;
+  /* verilator lint_off UNUSEDSIGNAL */
+  param_const_t chk_const;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign chk_set         = start_now ? job_i.descriptor.header.set : chk_set_q;
+  assign chk_const       = tw_const_i[chk_set];
+  assign chk_set_o       = chk_set;
+  assign chk_p_o         = chk_const.p;
+  assign chk_p_inv_neg_o = chk_const.p_inv_neg;
+  assign chk_log_n_o     = chk_const.log_n;
+
+  // SLOT TAGS AND SHADOWS
+  slot_mask_t                   tag_valid_q;
+  slot_mask_t                   tag_domain_q;  // 1 for NTT
+  slot_mask_t                   tag_set_q;
+  slot_mask_t                   known_q;  // shadow held by the checker for this job
+  logic       [    NumSets-1:0] param_sets_q;
+
+  // COMMAND PLAN
+  error_e                       tag_error;
+  pass_t                        main_pass;
+  pass_t                        verify_pass;
+  logic                         needs_verify;
+  chk_cmd_t   [ MaxChkCmds-1:0] chk_list;
+  logic       [ChkPtrWidth-1:0] chk_count;
+  logic                         writes_slot;
+  domain_e                      dst_domain;
+  slot_mask_t                   known_next;
+  logic                         need_drain;
+  logic                         writer_valid_q;
+  slot_id_t                     writer_slot_q;
+  opcode_e                      writer_op_q;
+
+  ond_seq_plan u_plan (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (prep_state_q == PrepCheck),
+      .opcode_i      (cmd_opcode),
+      .dst_i         (cmd_dst),
+      .src_a_i       (cmd_src_a),
+      .src_b_i       (cmd_src_b),
+      .domain_i      (cmd_domain),
+      .order_i       (cmd_order),
+      .set_i         (set_q),
+      .log_n_i       (const_q.log_n),
+      .tag_valid_i   (tag_valid_q),
+      .tag_domain_i  (tag_domain_q),
+      .tag_set_i     (tag_set_q),
+      .known_i       (known_q),
+      .writer_valid_i(writer_valid_q),
+      .writer_slot_i (writer_slot_q),
+      .writer_op_i   (writer_op_q),
+      .tag_error_o   (tag_error),
+      .main_pass_o   (main_pass),
+      .verify_pass_o (verify_pass),
+      .needs_verify_o(needs_verify),
+      .chk_list_o    (chk_list),
+      .chk_count_o   (chk_count),
+      .writes_slot_o (writes_slot),
+      .dst_domain_o  (dst_domain),
+      .known_next_o  (known_next),
+      .need_drain_o  (need_drain)
+  );
+
+  // Lane groups of the planned list: every evaluation holds one, a layer
+  // evaluation holds both during the first layer, and the rest hold theirs
+  // to the end of the pass or past it
+  logic [1:0] list_groups;
+  logic [1:0] list_tail;
+
+  always_comb begin
+    list_groups = '0;
+    list_tail   = '0;
+    for (int unsigned index = 0; index < MaxChkCmds; index++) begin
+      if ((ChkPtrWidth'(index) < chk_count) && (chk_list[index].op inside {ChkEval, ChkCompareEval}))
+          begin
+        if ((chk_list[index].port == TapPortRead) && (chk_list[index].halves == 2'b11)) begin
+          list_groups = list_groups + 2'd2;
+        end else begin
+          list_groups = list_groups + 2'd1;
+          list_tail   = list_tail + 2'd1;
+        end
+      end
+    end
+  end
+
+  // Registered plan of the prepared command
+  pass_t                       main_pass_q;
+  pass_t                       verify_pass_q;
+  logic                        has_verify_q;
+  logic                        verify_done_q;
+  chk_cmd_t  [ MaxChkCmds-1:0] chk_list_q;
+  logic      [ChkPtrWidth-1:0] chk_count_q;
+  logic      [ChkPtrWidth-1:0] chk_ptr_q;
+  logic                        need_drain_q;
+  logic      [            1:0] groups_q;
+  logic      [            1:0] main_tail_q;
+  logic                        writes_q;
+  opcode_e                     prep_op_q;
+  logic                        has_xfer_q;
+  logic                        xfer_sent_q;
+  xfer_req_t                   xfer_plan_q;
+
+  // EXECUTION TRACKING
+  logic      [            1:0] passes_pending_q;
+  logic                        cur_writes_q;
+  logic                        load_pass_q;
+  logic                        verify_active_q;
+  logic      [ DrainWidth-1:0] drain_q;
+  logic                        drain_done;
+  logic                        xfer_valid_q;
+  xfer_req_t                   xfer_req_q;
+  logic                        xfer_pending_q;
+  logic                        xfer_is_store_q;
+  logic      [            2:0] xfer_index_q;
+  logic      [            2:0] exec_index_q;
+  logic                        chk_valid_q;
+  chk_cmd_t                    chk_cmd_q;
+  logic                        chk_accept_q;
+  logic                        chk_sent;
+  logic                        emit;
+  logic                        list_clear;
+  logic                        chk_idle_ok;
+  logic                        exec_idle;
+
+  assign drain_done = (drain_q == '0) && !((passes_pending_q != '0) && cur_writes_q);
+  // A command with a verify pass sends only its first checker command ahead
+  // of it. The rest waits until the verify pass has issued its last group
+  // and the checker is idle, because the checker would otherwise bind a
+  // second stream to the verify pass or run out of lane groups.
+  logic [ChkPtrWidth-1:0] emit_limit;
+  logic                   verify_over;
+
+  assign emit_limit = (has_verify_q && !verify_done_q) ? ChkPtrWidth'(1) : chk_count_q;
+  assign verify_over = has_verify_q && verify_done_q && (passes_pending_q == '0) && chk_idle_ok
+      && (chk_ptr_q != chk_count_q);
+  assign chk_sent = !chk_valid_q || chk_cmd_ready_i;
+  // Command 0 is prepared while ChkStart runs; its list leaves once the
+  // checker is idle again
+  assign emit = (prep_state_q == PrepEmit) && chk_sent && !err_event && list_clear
+      && ((job_state_q == JobRun) || ((job_state_q == JobWaitChk) && chk_idle_ok));
+  assign chk_idle_ok = chk_idle_i && !chk_valid_q && !chk_accept_q;
+  assign exec_idle = (passes_pending_q == '0) && !xfer_pending_q && !xfer_valid_q && param_idle;
+
+  // LAUNCH
+  logic is_store;
+  logic is_param;
+  logic xfer_allowed;
+  logic launch_verify;
+  logic launch_main;
+  logic launch_pass;
+  logic xfer_fire;
+  logic last_command;
+
+  assign is_store     = (prep_op_q == OpStore);
+  assign is_param     = (prep_op_q == OpParam);
+  assign xfer_allowed = !is_store || (chk_idle_ok && drain_done);
+  assign xfer_fire    = xfer_valid_q && xfer_req_ready_i;
+  assign last_command = ((prep_index_q + 3'd1) == count_q);
+
+  always_comb begin
+    launch_verify = 1'b0;
+    launch_main   = 1'b0;
+    if ((job_state_q == JobRun) && (prep_state_q == PrepWait)) begin
+      if (has_verify_q && !verify_done_q) begin
+        launch_verify = agen_ready_i && chk_sent;
+      end else if (is_param) begin
+        launch_main = xfer_sent_q;
+      end else begin
+        launch_main = agen_ready_i && chk_sent && (!need_drain_q || drain_done)
+            && (chk_ptr_q == chk_count_q)
+            && (!is_store || chk_idle_ok) && (!has_xfer_q || xfer_sent_q);
+      end
+    end
+  end
+
+  assign launch_pass  = launch_verify || (launch_main && !is_param);
+  assign agen_start_o = launch_pass;
+  assign agen_pass_o  = launch_verify ? verify_pass_q : main_pass_q;
+
+  // LIST RELEASE
+  // The first command of a list waits until the running pass has sent its
+  // first taps, because the checker starts a queued stream together with
+  // the running one when their halves differ. It also waits for an idle
+  // checker when the lane groups still held by the previous command and
+  // those of this list would exceed the two the checker has.
+  localparam int unsigned TapGuard = WriteDelay + 2;
+  localparam int unsigned GuardWidth = $clog2(TapGuard + 1);
+
+  logic                  first_issue_q;
+  logic [GuardWidth-1:0] tap_guard_q;
+  logic [           1:0] tail_q;
+
+  assign list_clear = (chk_ptr_q != '0) || (!first_issue_q && (tap_guard_q == '0)
+      && (chk_idle_ok || ({1'b0, tail_q} + {1'b0, groups_q} <= 3'd2)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_issue_q <= 1'b0;
+      tap_guard_q   <= '0;
+      tail_q        <= '0;
+    end else begin
+      if (launch_pass) begin
+        first_issue_q <= 1'b1;
+      end else if (issue_fire_i || recovering) begin
+        first_issue_q <= 1'b0;
+      end
+
+      if (first_issue_q && issue_fire_i) begin
+        tap_guard_q <= GuardWidth'(TapGuard);
+      end else if (tap_guard_q != '0) begin
+        tap_guard_q <= tap_guard_q - GuardWidth'(1);
+      end
+
+      if (launch_verify) begin
+        tail_q <= 2'd1;
+      end else if (launch_main) begin
+        tail_q <= main_tail_q;
+      end else if (chk_idle_ok || (job_state_q == JobIdle)) begin
+        tail_q <= '0;
+      end
+    end
+  end
+
+  // ERRORS
+  error_e    xfer_error;
+  error_e    event_error;
+  detector_e event_detector;
+  logic [2:0] event_index;
+
+  always_comb begin
+    unique case (xfer_status_i)
+      XferSlvErr:   xfer_error = ErrSlvErr;
+      XferDecErr:   xfer_error = ErrDecErr;
+      XferRange:    xfer_error = ErrOperand;
+      XferMismatch: xfer_error = ErrFault;
+      default:      xfer_error = ErrNone;
+    endcase
+    if (!(xfer_done_i && xfer_pending_q)) begin
+      xfer_error = ErrNone;
+    end
+
+    event_error    = ErrNone;
+    event_detector = DetNone;
+    event_index    = exec_index_q;
+    if (job_state_q == JobCheck) begin
+      event_error = check_error;
+      event_index = check_index;
+    end else if (chk_abort_i) begin
+      event_error    = ErrFault;
+      event_detector = chk_detector_i;
+    end else if (xfer_error != ErrNone) begin
+      event_error    = xfer_error;
+      event_detector = (xfer_error == ErrFault) ? DetDma : DetNone;
+      event_index    = xfer_index_q;
+    end else if (err_parity) begin
+      // Also acted on here, because a PARAM job runs without the checker
+      event_error    = ErrFault;
+      event_detector = DetParity;
+    end else if (param_fail) begin
+      event_error = ErrParamCheck;
+      event_index = xfer_index_q;
+    end else if ((prep_state_q == PrepCheck) && (tag_error != ErrNone)) begin
+      event_error = tag_error;
+      event_index = prep_index_q;
+    end
+
+    err_event = (event_error != ErrNone) && (job_state_q inside {JobCheck, JobWaitChk, JobRun, JobFinish});
+  end
+
+  // JOB STATE MACHINE
+  always_comb begin
+    job_state_d = job_state_q;
+    unique case (job_state_q)
+      JobIdle: begin
+        if (job_accept) begin
+          job_state_d = JobLoad;
+        end
+      end
+      JobLoad:   job_state_d = JobCheck;
+      JobCheck: begin
+        if (param_only) begin
+          job_state_d = JobRun;
+        end else begin
+          job_state_d = JobWaitChk;
+        end
+      end
+      JobWaitChk: begin
+        if (chk_idle_ok) begin
+          job_state_d = JobRun;
+        end
+      end
+      JobRun: begin
+        if ((prep_state_q == PrepDone) && exec_idle) begin
+          job_state_d = JobFinish;
+        end
+      end
+      JobFinish: begin
+        if (drain_done && (param_job_q || (end_sent_q && chk_idle_ok))) begin
+          job_state_d = JobResult;
+        end
+      end
+      JobRecover: begin
+        // The result may go out while the scrub still runs, because no job is
+        // taken until it ends; the record write then overlaps the scrub.
+        if (dma_idle_i && !pg_busy_i && recover_drained) begin
+          job_state_d = JobResult;
+        end
+      end
+      JobResult: job_state_d = JobIdle;
+      default:   job_state_d = JobIdle;
+    endcase
+    if (err_event) begin
+      job_state_d = JobRecover;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_state_q <= JobIdle;
+    end else begin
+      job_state_q <= job_state_d;
+    end
+  end
+
+  // PREPARATION STATE MACHINE
+  always_comb begin
+    prep_state_d = prep_state_q;
+    unique case (prep_state_q)
+      PrepIdle: begin
+        if ((job_state_q == JobCheck) && (check_error == ErrNone)) begin
+          prep_state_d = PrepCheck;
+        end
+      end
+      PrepCheck: prep_state_d = (chk_count == '0) ? PrepWait : PrepEmit;
+      PrepEmit: begin
+        if (emit && ((chk_ptr_q + 3'd1) == emit_limit)) begin
+          prep_state_d = PrepWait;
+        end
+      end
+      PrepWait: begin
+        if (verify_over) begin
+          prep_state_d = PrepEmit;
+        end else if (launch_main) begin
+          if (last_command) begin
+            prep_state_d = PrepDone;
+          end else if (has_xfer_q) begin
+            prep_state_d = PrepHold;
+          end else begin
+            prep_state_d = PrepCheck;
+          end
+        end
+      end
+      PrepHold: begin
+        if (exec_idle) begin
+          prep_state_d = PrepCheck;
+        end
+      end
+      PrepDone:  ;
+      default:   prep_state_d = PrepIdle;
+    endcase
+    if (err_event || recovering || (job_state_q == JobResult)) begin
+      prep_state_d = PrepIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_state_q   <= PrepIdle;
+      prep_index_q   <= '0;
+      main_pass_q    <= '0;
+      verify_pass_q  <= '0;
+      has_verify_q   <= 1'b0;
+      verify_done_q  <= 1'b0;
+      chk_list_q     <= '0;
+      chk_count_q    <= '0;
+      chk_ptr_q      <= '0;
+      need_drain_q   <= 1'b0;
+      groups_q       <= '0;
+      main_tail_q    <= '0;
+      writes_q       <= 1'b0;
+      prep_op_q      <= OpInvalid;
+      has_xfer_q     <= 1'b0;
+      xfer_sent_q    <= 1'b0;
+      xfer_plan_q    <= '0;
+      writer_valid_q <= 1'b0;
+      writer_slot_q  <= '0;
+      writer_op_q    <= OpInvalid;
+    end else begin
+      prep_state_q <= prep_state_d;
+
+      if (job_accept) begin
+        prep_index_q   <= '0;
+        writer_valid_q <= 1'b0;
+      end
+
+      if (prep_state_q == PrepCheck) begin
+        main_pass_q       <= main_pass;
+        verify_pass_q     <= verify_pass;
+        has_verify_q      <= needs_verify;
+        verify_done_q     <= 1'b0;
+        chk_list_q        <= chk_list;
+        chk_count_q       <= chk_count;
+        chk_ptr_q         <= '0;
+        need_drain_q      <= need_drain;
+        groups_q          <= list_groups;
+        main_tail_q       <= list_tail;
+        writes_q          <= writes_slot;
+        prep_op_q         <= cmd_opcode;
+        has_xfer_q        <= cmd_opcode inside {OpLoad, OpStore, OpParam};
+        xfer_sent_q       <= 1'b0;
+
+        xfer_plan_q.addr  <= cmd_addr;
+        xfer_plan_q.width <= cmd_width;
+        xfer_plan_q.count <= (PosWidth + 1)'(1) << const_q.log_n;
+        xfer_plan_q.p     <= const_q.p;
+        unique case (cmd_opcode)
+          OpStore: xfer_plan_q.kind <= XferStore;
+          OpParam: begin
+            xfer_plan_q.kind  <= XferParam;
+            xfer_plan_q.width <= 6'd32;
+            xfer_plan_q.count <= (PosWidth + 1)'(ParamWords);
+            xfer_plan_q.p     <= '1;
+          end
+          default: xfer_plan_q.kind <= XferLoad;
+        endcase
+
+        if (writes_slot) begin
+          writer_valid_q <= 1'b1;
+          writer_slot_q  <= cmd_dst;
+          writer_op_q    <= cmd_opcode;
+        end
+      end
+
+      if (emit) begin
+        chk_ptr_q <= chk_ptr_q + 3'd1;
+      end
+
+      if (launch_verify) begin
+        verify_done_q <= 1'b1;
+      end
+
+      if (xfer_fire) begin
+        xfer_sent_q <= 1'b1;
+      end
+
+      if ((prep_state_q != PrepCheck) && (prep_state_d == PrepCheck)
+          && (job_state_q == JobRun)) begin
+        prep_index_q <= prep_index_q + 3'd1;
+      end
+    end
+  end
+
+  // CHECKER COMMAND REGISTER
+  // ChkEnd queues behind the last command's compare, so the checker's idle
+  // covers both
+  logic send_end;
+
+  assign send_end = (job_state_q == JobRun) && (prep_state_q == PrepDone) && !param_job_q
+      && !end_sent_q && !chk_valid_q && !err_event;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_sent_q <= 1'b0;
+    end else if (job_accept) begin
+      end_sent_q <= 1'b0;
+    end else if (send_end) begin
+      end_sent_q <= 1'b1;
+    end
+  end
+
+  // CHECKER PREPARATION
+  // After each result the checker is started again for the set of the job
+  // that ended, so that a following job on the same set finds it idle with
+  // a fresh secret. Any other job drops the preparation: the checker is
+  // cleared in the cycle after its accept and only then moved to the new
+  // set, because a table read of the old set must not be checked against
+  // the new modulus. A held detection is never cleared there.
+  logic prepare_pending_q;
+  logic prepared_q;
+  logic prepare_now;
+  logic prepare_void;
+  logic prepared_match;
+  logic switch_q;
+  logic restart_q;
+
+  assign prepare_now = prepare_pending_q && (job_state_q == JobIdle) && !job_accept
+      && tw_set_valid_i[set_q];
+  assign prepared_match = prepared_q && start_checker && (job_i.descriptor.header.set == chk_set_q);
+  assign prepare_void = job_accept && prepared_q && !prepared_match;
+  assign start_now = job_accept && start_checker && !prepared_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prepare_pending_q <= 1'b0;
+      prepared_q        <= 1'b0;
+      switch_q          <= 1'b0;
+      restart_q         <= 1'b0;
+      chk_set_q         <= 1'b0;
+    end else begin
+      prepare_pending_q <= (job_state_q == JobResult) && !param_job_q;
+      switch_q          <= prepare_void;
+      restart_q         <= prepare_void && start_checker;
+      if (job_accept || (job_state_q == JobResult)) begin
+        prepared_q <= 1'b0;
+      end else if (prepare_now) begin
+        prepared_q <= 1'b1;
+      end
+      if (start_now) begin
+        chk_set_q <= job_i.descriptor.header.set;
+      end else if (prepare_now || switch_q) begin
+        chk_set_q <= set_q;
+      end
+    end
+  end
+
+  // ChkStart is offered in the accept cycle itself, ahead of the descriptor
+  // checks, and held in the register only if the checker does not take it at
+  // once. A job that then fails its checks only clears the checker. A command
+  // already offered stays until it is taken, even in recovery, and is
+  // withdrawn only with a clear.
+  localparam chk_cmd_t ChkStartCmd = '{
+      op: ChkStart,
+      port: TapPortRead,
+      halves: 2'b00,
+      dst: '0,
+      a: '0,
+      b: '0
+  };
+
+  logic result_clear;
+  logic void_clear;
+
+  assign result_clear = (job_state_q == JobResult);
+  assign void_clear   = switch_q && !chk_abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q  <= 1'b0;
+      chk_cmd_q    <= '0;
+      chk_accept_q <= 1'b0;
+    end else begin
+      chk_accept_q <= chk_cmd_valid_o && chk_cmd_ready_i;
+      if (restart_q || prepare_now) begin
+        chk_valid_q <= 1'b1;
+        chk_cmd_q   <= ChkStartCmd;
+      end else if (result_clear || prepare_void) begin
+        chk_valid_q <= 1'b0;
+      end else if (start_now) begin
+        chk_valid_q <= !chk_cmd_ready_i;
+        chk_cmd_q   <= ChkStartCmd;
+      end else if (send_end) begin
+        chk_valid_q <= 1'b1;
+        chk_cmd_q   <= make_chk(ChkEnd, TapPortRead, 2'b00, '0, '0, '0);
+      end else if (emit) begin
+        chk_valid_q <= 1'b1;
+        chk_cmd_q   <= chk_list_q[chk_ptr_q];
+      end else if (chk_cmd_ready_i) begin
+        chk_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign chk_cmd_valid_o = chk_valid_q || start_now;
+  assign chk_cmd_o       = chk_valid_q ? chk_cmd_q : ChkStartCmd;
+
+  // PASSES IN FLIGHT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passes_pending_q <= '0;
+      cur_writes_q     <= 1'b0;
+      load_pass_q      <= 1'b0;
+      verify_active_q  <= 1'b0;
+      drain_q          <= '0;
+      exec_index_q     <= '0;
+    end else begin
+      if (recovering) begin
+        passes_pending_q <= '0;
+      end else begin
+        passes_pending_q <= passes_pending_q + 2'(launch_pass) - 2'(issue_fire_i && issue_last_i);
+      end
+
+      if (launch_pass) begin
+        cur_writes_q <= launch_main && writes_q;
+        load_pass_q <= launch_main && (prep_op_q == OpLoad);
+        verify_active_q <= launch_verify;
+      end else if (recovering) begin
+        cur_writes_q <= 1'b0;
+        load_pass_q <= 1'b0;
+        verify_active_q <= 1'b0;
+      end
+
+      if (issue_fire_i && issue_last_i && cur_writes_q) begin
+        drain_q <= DrainWidth'(IssueToCommit);
+      end else if (drain_q != '0) begin
+        drain_q <= drain_q - DrainWidth'(1);
+      end
+
+      if (job_accept) begin
+        exec_index_q <= '0;
+      end else if (launch_main) begin
+        exec_index_q <= prep_index_q;
+      end
+    end
+  end
+
+  assign load_pass_o   = load_pass_q;
+  assign verify_pass_o = verify_active_q;
+
+  // TRANSFERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xfer_valid_q    <= 1'b0;
+      xfer_req_q      <= '0;
+      xfer_pending_q  <= 1'b0;
+      xfer_is_store_q <= 1'b0;
+      xfer_index_q    <= '0;
+    end else begin
+      if (err_event || recovering) begin
+        xfer_valid_q <= 1'b0;
+      end else if (xfer_fire) begin
+        xfer_valid_q <= 1'b0;
+      end else if ((job_state_q == JobRun) && (prep_state_q == PrepWait) && has_xfer_q
+                   && !xfer_sent_q && !xfer_valid_q && xfer_allowed
+                   && (!has_verify_q || verify_done_q)) begin
+        xfer_valid_q <= 1'b1;
+        xfer_req_q   <= xfer_plan_q;
+      end
+
+      if (xfer_fire && !err_event && !recovering) begin
+        xfer_pending_q  <= 1'b1;
+        xfer_is_store_q <= (xfer_req_q.kind == XferStore);
+        xfer_index_q    <= prep_index_q;
+      end else if (xfer_done_i || (job_state_q == JobResult)) begin
+        xfer_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  assign xfer_req_valid_o = xfer_valid_q;
+  assign xfer_req_o       = xfer_req_q;
+
+  // PARAMETER COMMAND
+
+  ond_seq_param u_param (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (launch_main && is_param),
+      .set_i      (cmd_set),
+      .flush_i    (err_event || recovering),
+      .ld_valid_i (ld_valid_i),
+      .ld_ready_o (param_ld_ready_o),
+      .ld_data_i  (ld_data_i),
+      .xfer_done_i(xfer_done_i),
+      .xfer_ok_i  (xfer_status_i == XferOk),
+      .pg_start_o (pg_start_o),
+      .pg_set_o   (pg_set_o),
+      .pg_block_o (pg_block_o),
+      .pg_done_i  (pg_done_i),
+      .pg_ok_i    (pg_ok_i),
+      .idle_o     (param_idle),
+      .fail_o     (param_fail)
+  );
+
+  // RECOVERY
+  logic flush;
+
+  assign enter_recover = err_event;
+
+  ond_seq_recover u_recover (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enter_i       (enter_recover),
+      .recovering_i  (recovering),
+      .result_i      (job_state_q == JobResult),
+      .accept_i      (job_accept),
+      .dst_mask_i    (dst_mask_q),
+      .scrub_valid_o (sp_scrub_valid_o),
+      .scrub_slots_o (sp_scrub_slots_o),
+      .flush_o       (flush),
+      .block_writes_o(sp_block_writes_o),
+      .dma_abort_o   (dma_abort_o),
+      .drained_o     (recover_drained)
+  );
+
+  assign agen_flush_o   = flush;
+  assign pg_abort_o     = flush;
+  assign agen_hold_o    = recovering || err_event;
+  assign store_enable_o = !sp_block_writes_o;
+  assign credit_reset_o = finish && recovering;
+
+  // JOB ACCOUNTING AND RESULT
+  slot_mask_t               ecc_slots;
+  logic       [NumSets-1:0] ecc_sets;
+
+  ond_seq_result u_result (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .accept_i          (job_accept),
+      .active_i          (job_active),
+      .sp_ecc_slots_i    (sp_ecc_slots_i),
+      .tw_ecc_sets_i     (tw_ecc_sets_i),
+      .sp_ecc_corrected_i(sp_ecc_corrected_i),
+      .tw_ecc_corrected_i(tw_ecc_corrected_i),
+      .store_partial_i   (xfer_done_i && xfer_pending_q && xfer_is_store_q && xfer_partial_i),
+      .error_event_i     (enter_recover),
+      .event_error_i     (event_error),
+      .event_detector_i  (event_detector),
+      .event_index_i     (event_index),
+      .finish_i          (finish),
+      .recovering_i      (recovering),
+      .dst_mask_i        (dst_mask_q),
+      .param_sets_i      (param_sets_q),
+      .result_o          (result_q),
+      .ecc_slots_o       (ecc_slots),
+      .ecc_sets_o        (ecc_sets)
+  );
+
+  assign result_valid_o = finish;
+  assign result_o       = result_q;
+  assign chk_clear_o    = result_clear || void_clear;
+
+  // SLOT TAGS
+  ond_seq_tags u_tags (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .accept_i        (job_accept),
+      .plan_i          ((prep_state_q == PrepCheck) && (tag_error == ErrNone) && !err_event),
+      .writes_slot_i   (writes_slot),
+      .dst_i           (cmd_dst),
+      .dst_domain_i    (dst_domain),
+      .set_i           (set_q),
+      .known_next_i    (known_next),
+      .param_i         (cmd_opcode == OpParam),
+      .param_set_i     (cmd_set),
+      .fail_i          (finish && recovering),
+      .dst_mask_i      (dst_mask_q),
+      .ecc_slots_i     (ecc_slots),
+      .ecc_sets_i      (ecc_sets),
+      .tag_valid_o     (tag_valid_q),
+      .tag_domain_o    (tag_domain_q),
+      .tag_set_o       (tag_set_q),
+      .known_o         (known_q),
+      .param_sets_o    (param_sets_q),
+      .set_invalidate_o(tw_set_invalidate_o)
+  );
+
+  // ASSERTIONS
+  `OND_ASSERT(CtrlStartWhenReady, agen_start_o |-> agen_ready_i)
+  `OND_ASSERT(CtrlPassesBound, passes_pending_q <= 2'd2)
+  `OND_ASSERT(CtrlResultPulse, result_valid_o |=> !result_valid_o)
+  `OND_ASSERT(CtrlAcceptWhenIdle, job_accept |-> (job_state_q == JobIdle))
+  `OND_ASSERT(CtrlNoIssueInRecovery, recovering |-> !issue_fire_i)
+  `OND_ASSERT(CtrlNoLaunchWithOffer, launch_pass |-> chk_sent)
+  `OND_ASSERT(
+      CtrlXferHandshake,
+      (xfer_req_valid_o && !xfer_req_ready_i && !err_event && !recovering) |=> (xfer_req_valid_o && $stable
+      (xfer_req_o)))
+  `OND_ASSERT(
+      CtrlChkHandshake,
+      (chk_cmd_valid_o && !chk_cmd_ready_i && !chk_clear_o && !prepare_void) |=> (chk_cmd_valid_o && $stable
+      (chk_cmd_o)))
+  `OND_ASSERT(CtrlPreparedOnlyIdle, prepared_q |-> (job_state_q == JobIdle))
+  `OND_ASSERT(CtrlVerifyAlone, launch_verify |-> (chk_ptr_q == ChkPtrWidth'(1)))
+  `OND_ASSERT(CtrlMainAfterList, launch_main && !is_param |-> (chk_ptr_q == chk_count_q))
+  `OND_ASSERT(CtrlSuccessNoAbort, (result_valid_o && (result_o.error == ErrNone)) |-> !chk_abort_i)
+  `OND_ASSERT(CtrlPrepIndexInRange, (prep_state_q != PrepIdle) |-> (prep_index_q < count_q))
+  `OND_ASSERT_KNOWN(CtrlResultKnown, result_valid_o, result_o)
+  `OND_ASSERT_KNOWN(CtrlStateKnown, 1'b1, job_state_q)
+  `OND_ASSERT_KNOWN(CtrlChkKnown, chk_cmd_valid_o, chk_cmd_o)
+  `OND_ASSERT_KNOWN(CtrlXferKnown, xfer_req_valid_o, xfer_req_o)
+
+endmodule
