@@ -248,5 +248,8 @@ A job that ends in any error invalidates and zeroes every slot that it names
 as a destination before the next job starts, so a half-written slot is never
 read as valid. A ring with ``HALT_ON_ERROR`` halts after any error record.
 A job that ended with FAULT is run once more, with a new secret, if its ring
-has ``RETRY`` set and the fault did not damage a resident source or a
-parameter set. Every attempt writes its own record.
+has ``RETRY`` set, the fault did not damage a resident source or a
+parameter set, and no STORE of the attempt had started. A started STORE may
+have written part of its destination, which a retry could then read as an
+operand, so such a job ends with its error record and PARTIAL tells whether
+any byte was written. Every attempt writes its own record.

@@ -70,6 +70,7 @@ module ond_dma
     input  logic                            st_valid_i,
     input  coef_t        [    NumLanes-1:0] st_data_i,
     input  logic         [    NumLanes-1:0] st_poison_i,
+    input  residue_t     [    NumLanes-1:0] st_residue_i,
     output logic                            st_credit_o,
     // recovery
     input  logic                            abort_i,
@@ -85,8 +86,9 @@ module ond_dma
   typedef logic [BeatCountWidth-1:0] beat_count_t;
 
   typedef struct packed {
-    logic [NumLanes-1:0]  poison;
-    coef_t [NumLanes-1:0] data;
+    logic [NumLanes-1:0]     poison;
+    residue_t [NumLanes-1:0] residue;
+    coef_t [NumLanes-1:0]    data;
   } store_group_t;
 
   typedef enum logic [1:0] {
@@ -251,9 +253,10 @@ module ond_dma
   logic                               group_take;
   logic                               credit_q;
 
-  assign store_fifo_in.data   = st_data_i;
-  assign store_fifo_in.poison = st_poison_i;
-  assign store_fifo_pop       = group_take || (store_flush_q && !store_fifo_empty);
+  assign store_fifo_in.data    = st_data_i;
+  assign store_fifo_in.residue = st_residue_i;
+  assign store_fifo_in.poison  = st_poison_i;
+  assign store_fifo_pop        = group_take || (store_flush_q && !store_fifo_empty);
 
   ond_fifo #(
       .Width($bits(store_group_t)),
@@ -270,6 +273,24 @@ module ond_dma
       .full_o (store_fifo_full),
       .count_o(store_fifo_count)
   );
+
+  // Residue of every queued coefficient, checked as it leaves the queue, so a
+  // flip in the queue or on the way from the lanes poisons its beat
+  logic [NumLanes-1:0] head_residue_bad;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_store_residue
+    residue_t head_residue;
+
+    ond_residue #(
+        .Width(CoefWidth)
+    ) u_head_residue (
+        .value_i  (store_fifo_head.data[lane]),
+        .residue_o(head_residue)
+    );
+
+    assign head_residue_bad[lane] = !store_fifo_empty
+        && (head_residue != store_fifo_head.residue[lane]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,7 +354,7 @@ module ond_dma
       .burst_take_o     (store_burst_take),
       .group_valid_i    (!store_fifo_empty),
       .group_data_i     (store_fifo_head.data),
-      .group_poison_i   (store_fifo_head.poison),
+      .group_poison_i   (store_fifo_head.poison | head_residue_bad),
       .group_take_o     (group_take),
       .bursts_pending_o (store_bursts_pending),
       .address_pending_o(write_address_pending),
@@ -455,7 +476,8 @@ module ond_dma
       err_dup_q        <= 1'b0;
       burst_disagree_q <= 1'b0;
     end else begin
-      err_dup_q <= read_dup_error || write_dup_error || (burst_disagree && !burst_disagree_q);
+      err_dup_q <= read_dup_error || write_dup_error || (burst_disagree && !burst_disagree_q)
+          || (group_take && |head_residue_bad);
       burst_disagree_q <= !xfer_start && (burst_disagree_q || burst_disagree);
     end
   end

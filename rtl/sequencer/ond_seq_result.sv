@@ -12,6 +12,7 @@ module ond_seq_result
     input  logic        [LogNumLanes+2:0] sp_ecc_corrected_i,
     input  logic        [LogNumLanes+1:0] tw_ecc_corrected_i,
     input  logic                          store_partial_i,
+    input  logic                          store_started_i,
     // first error of the job
     input  logic                          error_event_i,
     input  error_e                        event_error_i,
@@ -40,6 +41,7 @@ module ond_seq_result
   logic      [   CountWidth:0] corrected_sum;
   logic      [           31:0] cycles_q;
   logic                        partial_q;
+  logic                        store_started_q;
   error_e                      error_q;
   detector_e                   detector_q;
   logic      [            2:0] index_q;
@@ -49,36 +51,44 @@ module ond_seq_result
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ecc_slots_q    <= '0;
-      ecc_sets_q     <= '0;
-      sp_corrected_q <= '0;
-      tw_corrected_q <= '0;
-      corrected_q    <= '0;
-      cycles_q       <= '0;
-      partial_q      <= 1'b0;
-      error_q        <= ErrNone;
-      detector_q     <= DetNone;
-      index_q        <= '0;
+      ecc_slots_q     <= '0;
+      ecc_sets_q      <= '0;
+      sp_corrected_q  <= '0;
+      tw_corrected_q  <= '0;
+      corrected_q     <= '0;
+      cycles_q        <= '0;
+      partial_q       <= 1'b0;
+      store_started_q <= 1'b0;
+      error_q         <= ErrNone;
+      detector_q      <= DetNone;
+      index_q         <= '0;
     end else begin
       sp_corrected_q <= sp_ecc_corrected_i;
       tw_corrected_q <= tw_ecc_corrected_i;
       if (accept_i) begin
-        ecc_slots_q <= '0;
-        ecc_sets_q  <= '0;
-        corrected_q <= '0;
-        cycles_q    <= '0;
-        partial_q   <= 1'b0;
-        error_q     <= ErrNone;
-        detector_q  <= DetNone;
-        index_q     <= '0;
-      end else if (active_i) begin
+        ecc_slots_q     <= '0;
+        ecc_sets_q      <= '0;
+        corrected_q     <= '0;
+        cycles_q        <= '0;
+        partial_q       <= 1'b0;
+        store_started_q <= 1'b0;
+        error_q         <= ErrNone;
+        detector_q      <= DetNone;
+        index_q         <= '0;
+      end else begin
+        // The store outcome can arrive while recovery drains the DMA
+        if (store_partial_i) begin
+          partial_q <= 1'b1;
+        end
+        if (store_started_i) begin
+          store_started_q <= 1'b1;
+        end
+      end
+      if (!accept_i && active_i) begin
         ecc_slots_q <= ecc_slots_q | sp_ecc_slots_i;
         ecc_sets_q  <= ecc_sets_q | tw_ecc_sets_i;
         corrected_q <= corrected_sum[CountWidth] ? '1 : corrected_sum[CountWidth-1:0];
         cycles_q    <= cycles_q + 32'd1;
-        if (store_partial_i) begin
-          partial_q <= 1'b1;
-        end
         if (error_event_i) begin
           error_q    <= event_error_i;
           detector_q <= event_detector_i;
@@ -92,7 +102,9 @@ module ond_seq_result
   assign ecc_sets_o  = ecc_sets_q;
 
   // RESULT
-  // A damaged resident source or set rules out a retry
+  // A damaged resident source or set rules out a retry, and so does a STORE
+  // that has started: its destination may be partly written and may be an
+  // operand of the retry.
   job_result_t result_d;
   logic [7:0] damaged_slots;
 
@@ -106,10 +118,11 @@ module ond_seq_result
       result_d.error = error_q;
       result_d.detector = detector_q;
       result_d.command = index_q;
-      result_d.partial = partial_q;
+      result_d.partial = partial_q || store_partial_i;
       result_d.slots_invalidated = dst_mask_i | ecc_slots_q;
       result_d.sets_invalidated = ecc_sets_q | param_sets_i;
-      result_d.retry_allowed = (error_q == ErrFault) && (damaged_slots == '0) && (ecc_sets_q == '0);
+      result_d.retry_allowed = (error_q == ErrFault) && (damaged_slots == '0) && (ecc_sets_q == '0)
+          && !store_started_q;
     end
   end
 

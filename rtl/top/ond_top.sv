@@ -103,6 +103,7 @@ module ond_top
   logic                dma_err_dup;
   coef_t [NumLanes-1:0] st_data;
   logic [NumLanes-1:0]  st_poison;
+  residue_t [NumLanes-1:0] st_residue;
 
   // SCRATCHPAD
   sp_req_t                  sp_rd_x;
@@ -302,6 +303,7 @@ module ond_top
     .st_valid_i       (st_valid),
     .st_data_i        (st_data),
     .st_poison_i      (st_poison),
+    .st_residue_i     (st_residue),
     .st_credit_o      (st_credit),
     .abort_i          (dma_abort),
     .idle_o           (dma_idle),
@@ -313,6 +315,7 @@ module ond_top
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       st_data[lane]   = lane_out0[lane].value;
       st_poison[lane] = lane_out0[lane].poison;
+      st_residue[lane] = lane_out0[lane].residue;
     end
   end
 

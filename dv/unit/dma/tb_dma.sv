@@ -88,6 +88,7 @@ module tb_dma;
   logic                            st_valid;
   coef_t        [    NumLanes-1:0] st_data;
   logic         [    NumLanes-1:0] st_poison;
+  residue_t     [    NumLanes-1:0] st_residue;
   logic                            st_credit;
   logic                            abort;
   logic                            idle;
@@ -154,6 +155,7 @@ module tb_dma;
       .st_valid_i      (st_valid),
       .st_data_i       (st_data),
       .st_poison_i     (st_poison),
+      .st_residue_i    (st_residue),
       .st_credit_o     (st_credit),
       .abort_i         (abort),
       .idle_o          (idle),
@@ -610,6 +612,7 @@ module tb_dma;
         st_valid <= 1'b1;
         for (int unsigned lane = 0; lane < NumLanes; lane++) begin
           st_data[lane]   <= coef_t'(coefs[group*NumLanes+lane]);
+          st_residue[lane] <= residue_t'(64'(coef_t'(coefs[group*NumLanes+lane])) % 127);
           st_poison[lane] <= (group * NumLanes + lane == poison_index);
         end
         credits--;
@@ -1410,6 +1413,7 @@ module tb_dma;
     st_valid           = 1'b0;
     st_data            = '0;
     st_poison          = '0;
+    st_residue         = '0;
     load_ready_percent = 100;
     set_traffic(100, 4);
     repeat (4) @(posedge clk);
