@@ -56,6 +56,9 @@ module ond_checker
   localparam int unsigned RobDepth = 8;
   localparam int unsigned RobIdWidth = $clog2(RobDepth);
   localparam int unsigned QueueDepth = 4;
+  localparam int unsigned NumMulCopies = NumGroups + 2;  // lane groups, combine, shadow
+  localparam int unsigned CopyCombine = NumGroups;
+  localparam int unsigned CopyShadow = NumGroups + 1;
 
   typedef logic [RobIdWidth-1:0] rob_id_t;
 
@@ -120,6 +123,36 @@ module ond_checker
     end
   end
 
+  // JOB PARAMETERS
+  // The sequencer selects p, -p^-1 and log2 n in its job-accept cycle, which
+  // can come while streams of the previous job are still to start. So the
+  // checker takes its own copies when ChkStart retires, one per multiplier
+  // group for the modulus, and the first product of a job comes at least one
+  // cycle after that.
+  coef_t                     p_q;
+  log_n_t                    log_n_q;
+  coef_t  [NumMulCopies-1:0] mul_p_q;
+  coef_t  [NumMulCopies-1:0] mul_p_inv_neg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_q     <= '0;
+      log_n_q <= '0;
+    end else if (job_start) begin
+      p_q     <= p_i;
+      log_n_q <= log_n_i;
+    end
+  end
+
+  // The copies have no reset so that synthesis can pick a flop strong
+  // enough for the partial products. No product is valid before a job.
+  always_ff @(posedge clk_i) begin
+    if (job_start) begin
+      mul_p_q         <= {NumMulCopies{p_i}};
+      mul_p_inv_neg_q <= {NumMulCopies{p_inv_neg_i}};
+    end
+  end
+
   // POWERS OF R
   logic                  setup_ready;
   logic                  setup_busy;
@@ -141,7 +174,7 @@ module ond_checker
       .secret_i          (secret),
       .set_i             (set_i),
       .log_n_i           (log_n_i),
-      .p_i               (p_i),
+      .p_i               (p_q),
       .tw_rd_valid_o     (tw_rd_valid_o),
       .tw_rd_ready_i     (tw_rd_ready_i),
       .tw_rd_set_o       (tw_rd_set_o),
@@ -204,7 +237,7 @@ module ond_checker
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .flush_i          (flush),
-      .log_n_i          (log_n_i),
+      .log_n_i          (log_n_q),
       .capture_pos_i    (capture_pos_q),
       .push_i           (accept && is_stream(cmd_i.op)),
       .push_port_i      (cmd_i.port),
@@ -254,8 +287,8 @@ module ond_checker
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .flush_i         (flush),
-        .p_i             (p_i),
-        .p_inv_neg_i     (p_inv_neg_i),
+        .p_i             (mul_p_q[group]),
+        .p_inv_neg_i     (mul_p_inv_neg_q[group]),
         .step_i          (step),
         .one_i           (one),
         .chain_factor_i  (chain_factor),
@@ -282,8 +315,8 @@ module ond_checker
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (flush),
-      .p_i             (p_i),
-      .p_inv_neg_i     (p_inv_neg_i),
+      .p_i             (mul_p_q[CopyCombine]),
+      .p_inv_neg_i     (mul_p_inv_neg_q[CopyCombine]),
       .lane_factor_i   (lane_factor),
       .layer_factor_i  (layer_factor),
       .snap_valid_i    (snap_valid),
@@ -318,7 +351,7 @@ module ond_checker
     // weighted sums, one lane group at a time
     if (part_valid) begin
       rob_d[part_id].value = (rob_q[part_id].got == 2'd0) ? part_value :
-          add_mod(rob_q[part_id].value, part_value, p_i);
+          add_mod(rob_q[part_id].value, part_value, p_q);
       rob_d[part_id].got = rob_q[part_id].got + 2'd1;
       rob_d[part_id].done = (rob_q[part_id].got + 2'd1) == rob_q[part_id].parts;
     end
@@ -381,8 +414,8 @@ module ond_checker
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .p_i        (p_i),
-      .p_inv_neg_i(p_inv_neg_i),
+      .p_i        (mul_p_q[CopyShadow]),
+      .p_inv_neg_i(mul_p_inv_neg_q[CopyShadow]),
       .op_valid_i (head_valid),
       .op_i       (head_op),
       .dst_i      (head_dst),

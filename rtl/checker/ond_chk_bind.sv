@@ -98,7 +98,10 @@ module ond_chk_bind
   // STREAM BINDING
   // A tap cycle on a port with no running stream starts the oldest stream
   // bound to that port, together with the next one when their halves do
-  // not overlap (two sources read in the same cycles).
+  // not overlap (two sources read in the same cycles). The pair must also
+  // be adjacent in command order, because the sequencer can queue the
+  // streams of the next command before this pass starts, and those belong
+  // to a later pass.
   logic        [ NumPorts-1:0][1:0] active_valid_q;
   stream_t     [ NumPorts-1:0][1:0] active_stream_q;
   group_mask_t [ NumPorts-1:0][1:0] active_groups_q;
@@ -162,7 +165,8 @@ module ond_chk_bind
 
       starting[port][0] = tap_on[port] && !any_active && (queue_fill_q[port] != '0);
       starting[port][1] = starting[port][0] && (queue_fill_q[port] > (QueuePtrWidth + 1)'(1))
-                          && ((front.halves & second.halves) == 2'b00);
+                          && ((front.halves & second.halves) == 2'b00)
+                          && (second.id == rob_id_t'(front.id + rob_id_t'(1)));
 
       for (int unsigned index = 0; index < 2; index++) begin
         logic [1:0] halves;

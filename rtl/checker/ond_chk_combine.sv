@@ -29,6 +29,8 @@ module ond_chk_combine
 );
 
   localparam int unsigned GroupIdWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1;
+  localparam int unsigned GroupSpace = 1 << GroupIdWidth;
+  localparam int unsigned LaneSpace = 1 << LaneIdWidth;
 
   typedef struct packed {
     logic               first;
@@ -93,6 +95,33 @@ module ond_chk_combine
     end
   end
 
+  // PADDED VIEWS
+  // Group and lane ids can name entries past the last one, which read zero
+  coef_t [GroupSpace-1:0][LaneSpace-1:0] sum_view;
+  logic  [GroupSpace-1:0]                layer_low_view;
+  logic  [GroupSpace-1:0][  IdWidth-1:0] id_view;
+  coef_t [ LaneSpace-1:0]                lane_view;
+  coef_t [ LaneSpace-1:0]                layer_view;
+
+  always_comb begin
+    sum_view       = '0;
+    layer_low_view = '0;
+    id_view        = '0;
+    lane_view      = '0;
+    layer_view     = '0;
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      layer_low_view[group] = snap_layer_low_i[group];
+      id_view[group]        = snap_id_i[group];
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        sum_view[group][lane] = snap_sum_i[group][lane];
+      end
+    end
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      lane_view[lane]  = lane_factor_i[lane];
+      layer_view[lane] = layer_factor_i[lane];
+    end
+  end
+
   // OPERAND STAGE
   // A first-layer half holds n/2 coefficients but its chains were scaled as
   // for n, which leaves it short by a factor of -r^(n/2). The lower half
@@ -102,10 +131,17 @@ module ond_chk_combine
   logic      operand_valid_q;
   part_tag_t operand_tag_q;
 
+  // The multiplier operands have no reset, so synthesis can size them for
+  // their fan-out.
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      operand_a_q <= sum_view[issue_group][issue_lane];
+      operand_b_q <= layer_low_view[issue_group] ? layer_view[issue_lane] : lane_view[issue_lane];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      operand_a_q     <= '0;
-      operand_b_q     <= '0;
       operand_valid_q <= 1'b0;
       operand_tag_q   <= '0;
     end else if (flush_i) begin
@@ -113,12 +149,9 @@ module ond_chk_combine
     end else begin
       operand_valid_q <= issue;
       if (issue) begin
-        operand_a_q <= snap_sum_i[issue_group][issue_lane];
-        operand_b_q <= snap_layer_low_i[issue_group] ? layer_factor_i[issue_lane]
-                                                      : lane_factor_i[issue_lane];
         operand_tag_q.first <= !active_q;
         operand_tag_q.last <= issue_last;
-        operand_tag_q.id <= snap_id_i[issue_group];
+        operand_tag_q.id <= id_view[issue_group];
       end
     end
   end

@@ -82,45 +82,81 @@ module ond_chk_group
 
   // ALIGNMENT FIFO
   // A coefficient group waits here until the ring brings its chain to the
-  // head. Without gaps in the stream it leaves in the cycle it arrives.
+  // head. The head is a register of its own, loaded from the array or, when
+  // the array is empty, straight from the input, so without gaps in the
+  // stream a group leaves one cycle after it arrives.
   entry_t [   FifoDepth-1:0] fifo_q;
   logic   [FifoPtrWidth-1:0] write_ptr_q;
   logic   [FifoPtrWidth-1:0] read_ptr_q;
   logic   [  FifoPtrWidth:0] fill_q;
-  entry_t                    head;
+  entry_t                    head_q;
+  logic                      head_valid_q;
+  logic                      head_load;
+  logic                      bypass;
+  logic                      array_write;
+  logic                      array_read;
   logic                      pop;
   chain_t                    slot_q;
   chain_t                    offset_q;
+  chain_t                    next_chain;
+  chain_t                    next_offset;
+  logic                      match_q;  // the head's chain is at the ring head
 
-  assign head = fifo_q[read_ptr_q];
-  assign pop  = (fill_q != '0) && (head.first || (chain_t'(head.chain + offset_q) == slot_q));
+  // The ring position of the next head is compared a cycle ahead, because
+  // pop steers every lane of the group.
+  always_comb begin
+    next_chain = head_q.chain;
+    if (array_read) begin
+      next_chain = fifo_q[read_ptr_q].chain;
+    end else if (bypass) begin
+      next_chain = in_entry.chain;
+    end
+  end
+
+  assign next_offset = (pop && head_q.first) ? slot_q : offset_q;
+  assign pop = head_valid_q && (head_q.first || match_q);
+  assign head_load = !head_valid_q || pop;
+  assign array_read = head_load && (fill_q != '0);
+  assign bypass = head_load && (fill_q == '0) && in_valid_i;
+  assign array_write = in_valid_i && !bypass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_q      <= '0;
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      fill_q      <= '0;
-      slot_q      <= '0;
-      offset_q    <= '0;
+      fifo_q       <= '0;
+      write_ptr_q  <= '0;
+      read_ptr_q   <= '0;
+      fill_q       <= '0;
+      head_q       <= '0;
+      head_valid_q <= 1'b0;
+      slot_q       <= '0;
+      offset_q     <= '0;
+      match_q      <= 1'b0;
     end else begin
-      slot_q <= slot_q + chain_t'(1);
+      slot_q  <= slot_q + chain_t'(1);
+      match_q <= chain_t'(next_chain + next_offset) == chain_t'(slot_q + chain_t'(1));
       if (flush_i) begin
-        write_ptr_q <= '0;
-        read_ptr_q  <= '0;
-        fill_q      <= '0;
+        write_ptr_q  <= '0;
+        read_ptr_q   <= '0;
+        fill_q       <= '0;
+        head_valid_q <= 1'b0;
       end else begin
-        if (in_valid_i) begin
+        if (array_write) begin
           fifo_q[write_ptr_q] <= in_entry;
           write_ptr_q         <= write_ptr_q + FifoPtrWidth'(1);
         end
-        if (pop) begin
+        if (array_read) begin
+          head_q     <= fifo_q[read_ptr_q];
           read_ptr_q <= read_ptr_q + FifoPtrWidth'(1);
+        end else if (bypass) begin
+          head_q <= in_entry;
         end
-        if (pop && head.first) begin
+        if (head_load) begin
+          head_valid_q <= array_read || bypass;
+        end
+        if (pop && head_q.first) begin
           offset_q <= slot_q;
         end
-        fill_q <= fill_q + (FifoPtrWidth + 1)'(in_valid_i) - (FifoPtrWidth + 1)'(pop);
+        fill_q <= fill_q + (FifoPtrWidth + 1)'(array_write) - (FifoPtrWidth + 1)'(array_read);
       end
     end
   end
@@ -137,8 +173,8 @@ module ond_chk_group
   always_comb begin
     if (!pop) begin
       factor = one_i;
-    end else if (head.final_step) begin
-      factor = chain_factor_i[head.chain];
+    end else if (head_q.final_step) begin
+      factor = chain_factor_i[head_q.chain];
     end else begin
       factor = step_i;
     end
@@ -154,9 +190,9 @@ module ond_chk_group
         .p_i        (p_i),
         .p_inv_neg_i(p_inv_neg_i),
         .pop_i      (pop),
-        .final_i    (head.final_step),
-        .last_i     (head.last),
-        .coef_i     (head.data[lane]),
+        .final_i    (head_q.final_step),
+        .last_i     (head_q.last),
+        .coef_i     (head_q.data[lane]),
         .factor_i   (factor),
         .sum_valid_o(lane_sum_valid[lane]),
         .sum_o      (lane_sum[lane])
@@ -181,9 +217,9 @@ module ond_chk_group
       pending_q    <= 1'b0;
       snap_valid_o <= 1'b0;
     end else begin
-      if (pop && head.last) begin
-        done_id_q        <= head.id;
-        done_layer_low_q <= head.layer_low;
+      if (pop && head_q.last) begin
+        done_id_q        <= head_q.id;
+        done_layer_low_q <= head_q.layer_low;
         pending_q        <= 1'b1;
       end else if (lane_sum_valid[0]) begin
         pending_q <= 1'b0;
@@ -199,14 +235,15 @@ module ond_chk_group
     end
   end
 
-  assign busy_o = (fill_q != '0) || pending_q || snap_valid_o;
+  assign busy_o = (fill_q != '0) || head_valid_q || pending_q || snap_valid_o;
 
   // ASSERTIONS
-  `OND_ASSERT(GroupFifoNoOverflow, in_valid_i |-> (fill_q < (FifoPtrWidth + 1)'(FifoDepth)) || pop)
+  `OND_ASSERT(GroupFifoNoOverflow,
+              array_write |-> (fill_q < (FifoPtrWidth + 1)'(FifoDepth)) || array_read)
   `OND_ASSERT(GroupStreamLongEnough, in_valid_i |-> in_log_groups_i >= log_n_t'(ChainWidth))
   `OND_ASSERT(GroupLanesInStep, lane_sum_valid == '0 || lane_sum_valid == '1)
   `OND_ASSERT(GroupSnapshotTaken, lane_sum_valid[0] |-> !snap_valid_o || snap_ready_i)
-  `OND_ASSERT(GroupOneStreamDone, (pop && head.last) |-> !pending_q || lane_sum_valid[0])
+  `OND_ASSERT(GroupOneStreamDone, (pop && head_q.last) |-> !pending_q || lane_sum_valid[0])
   `OND_ASSERT_HANDSHAKE(GroupSnapHandshake, snap_valid_o, snap_ready_i, {snap_sum_o, snap_id_o})
   `OND_ASSERT_KNOWN(GroupPopKnown, 1'b1, pop)
 

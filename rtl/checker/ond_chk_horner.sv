@@ -38,6 +38,21 @@ module ond_chk_horner
     return reduced[CoefWidth] ? coef_t'(sum) : coef_t'(reduced);
   endfunction
 
+  // LANE MODULUS
+  // Each lane keeps its own copies of the group's modulus, one for the
+  // adders and one for the multiplier, because the group copy alone cannot
+  // drive every lane of the large build in a cycle. They follow the group
+  // copy one cycle later, long before the first coefficient of a job.
+  coef_t add_p_q;
+  coef_t mul_p_q;
+  coef_t mul_p_inv_neg_q;
+
+  always_ff @(posedge clk_i) begin
+    add_p_q         <= p_i;
+    mul_p_q         <= p_i;
+    mul_p_inv_neg_q <= p_inv_neg_i;
+  end
+
   // HEAD AND ADD STAGE
   coef_t     [TailDepth-1:0] tail_value_q;
   logic      [TailDepth-1:0] tail_live_q;
@@ -51,18 +66,21 @@ module ond_chk_horner
   assign head_value = tail_value_q[TailDepth-1];
   assign head_live  = tail_live_q[TailDepth-1];
 
+  // The operands have no reset or enable, which leaves synthesis free to
+  // size them for their fan-out into the partial products.
+  always_ff @(posedge clk_i) begin
+    sum_q    <= add_mod(head_live ? head_value : '0, pop_i ? coef_i : '0, add_p_q);
+    factor_q <= factor_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_q       <= '0;
-      factor_q    <= '0;
       mul_valid_q <= 1'b0;
       tag_q       <= '0;
     end else if (flush_i) begin
       mul_valid_q <= 1'b0;
       tag_q       <= '0;
     end else begin
-      sum_q            <= add_mod(head_live ? head_value : '0, pop_i ? coef_i : '0, p_i);
-      factor_q         <= factor_i;
       mul_valid_q      <= pop_i || head_live;
       tag_q.live       <= pop_i ? !final_i : head_live;
       tag_q.final_step <= pop_i && final_i;
@@ -85,8 +103,8 @@ module ond_chk_horner
       .valid_i      (mul_valid_q),
       .a_i          (sum_q),
       .b_i          (factor_q),
-      .p_i          (p_i),
-      .p_inv_neg_i  (p_inv_neg_i),
+      .p_i          (mul_p_q),
+      .p_inv_neg_i  (mul_p_inv_neg_q),
       .valid_o      (product_valid),
       .product_o    (product),
       .quotient_o   (unused_quotient),
@@ -123,7 +141,7 @@ module ond_chk_horner
   coef_t lane_acc_q;
   coef_t lane_acc_next;
 
-  assign lane_acc_next = add_mod(lane_acc_q, product, p_i);
+  assign lane_acc_next = add_mod(lane_acc_q, product, add_p_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

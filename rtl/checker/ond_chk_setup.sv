@@ -111,7 +111,7 @@ module ond_chk_setup
   logic                      take;
 
   assign take   = tw_rd_data_valid_i && active_q;
-  assign negate = response_exp_q[log_n_i];
+  assign negate = (response_exp_q & n_exp) != '0;
   assign word   = tw_rd_data_i.value;
   assign value  = (negate && word != '0) ? p_i - word : word;
 
@@ -148,8 +148,12 @@ module ond_chk_setup
           issue_exp_q <= exponent_after(issue_id_q + const_id_t'(1), issue_exp_q);
         end
         if (take) begin
-          consts_q[response_id_q] <= value;
-          response_id_q <= response_id_q + const_id_t'(1);
+          for (int unsigned index = 0; index < NumConsts; index++) begin
+            if (response_id_q == const_id_t'(index)) begin
+              consts_q[index] <= value;
+            end
+          end
+          response_id_q  <= response_id_q + const_id_t'(1);
           response_exp_q <= exponent_after(response_id_q + const_id_t'(1), response_exp_q);
           if (response_id_q == const_id_t'(NumConsts - 1)) begin
             active_q <= 1'b0;

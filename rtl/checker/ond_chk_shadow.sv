@@ -39,9 +39,24 @@ module ond_chk_shadow
     return difference[CoefWidth] ? corrected : coef_t'(difference);
   endfunction
 
+  localparam int unsigned SlotSpace = 1 << SlotIdWidth;
+
   // SHADOWS
-  coef_t [NumSlots-1:0] shadow_q;
-  logic [NumSlots-1:0] known_q;
+  // Reads go through views padded to every slot id, so an id past the last
+  // slot reads an unknown zero shadow and its compare fails.
+  coef_t [ NumSlots-1:0] shadow_q;
+  logic  [ NumSlots-1:0] known_q;
+  coef_t [SlotSpace-1:0] shadow_view;
+  logic  [SlotSpace-1:0] known_view;
+
+  always_comb begin
+    shadow_view = '0;
+    known_view  = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      shadow_view[slot] = shadow_q[slot];
+      known_view[slot]  = known_q[slot];
+    end
+  end
 
   // COMMAND CLASSES
   logic arithmetic;
@@ -63,10 +78,15 @@ module ond_chk_shadow
   coef_t                     alu_a_q;
   coef_t                     alu_b_q;
   coef_t                     alu_d_q;
+  coef_t                     mul_a_q;  // multiplier copies of a and b
+  coef_t                     mul_b_q;
   logic                      alu_first_q;
   logic     [MulLatency-1:0] mul_line_q;
   logic                      alu_finish;
   coef_t                     alu_result;
+  logic                      result_valid_q;
+  slot_id_t                  result_dst_q;
+  coef_t                     result_q;
   coef_t                     product;
   logic                      product_valid;
   coef_t                     unused_quotient;
@@ -80,8 +100,8 @@ module ond_chk_shadow
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (alu_first_q && (alu_op_q == ChkMul || alu_op_q == ChkMac)),
-      .a_i          (alu_a_q),
-      .b_i          (alu_b_q),
+      .a_i          (mul_a_q),
+      .b_i          (mul_b_q),
       .p_i          (p_i),
       .p_inv_neg_i  (p_inv_neg_i),
       .valid_o      (product_valid),
@@ -90,6 +110,14 @@ module ond_chk_shadow
       .reduced_o    (unused_reduced),
       .low_nonzero_o(unused_low_nonzero)
   );
+
+  // Multiplier operands, without reset so that synthesis can size them
+  always_ff @(posedge clk_i) begin
+    if (alu_start) begin
+      mul_a_q <= shadow_view[a_i];
+      mul_b_q <= shadow_view[b_i];
+    end
+  end
 
   always_comb begin
     alu_finish = 1'b0;
@@ -142,17 +170,34 @@ module ond_chk_shadow
         alu_busy_q <= 1'b1;
         alu_op_q   <= op_i;
         alu_dst_q  <= dst_i;
-        alu_a_q    <= shadow_q[a_i];
-        alu_b_q    <= shadow_q[b_i];
-        alu_d_q    <= shadow_q[dst_i];
-      end else if (alu_finish) begin
+        alu_a_q    <= shadow_view[a_i];
+        alu_b_q    <= shadow_view[b_i];
+        alu_d_q    <= shadow_view[dst_i];
+      end else if (result_valid_q) begin
         alu_busy_q <= 1'b0;
       end
     end
   end
 
+  // RESULT REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      result_dst_q   <= '0;
+      result_q       <= '0;
+    end else if (flush_i) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= alu_finish;
+      if (alu_finish) begin
+        result_dst_q <= alu_dst_q;
+        result_q     <= alu_result;
+      end
+    end
+  end
+
   // RETIRE
-  assign op_done_o = fast_done || alu_finish;
+  assign op_done_o = fast_done || result_valid_q;
   assign start_o   = fast_done && (op_i == ChkStart);
   assign busy_o    = alu_busy_q;
 
@@ -166,20 +211,26 @@ module ond_chk_shadow
       mismatch_o <= 1'b0;
     end else begin
       mismatch_o <= 1'b0;
-      if (alu_finish) begin
-        shadow_q[alu_dst_q] <= alu_result;
-        known_q[alu_dst_q]  <= 1'b1;
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        if (result_valid_q && (result_dst_q == slot_id_t'(slot))) begin
+          shadow_q[slot] <= result_q;
+          known_q[slot]  <= 1'b1;
+        end
       end
       if (fast_done) begin
         unique case (op_i)
           ChkStart, ChkEnd: known_q <= '0;
           ChkEval, ChkCapture: begin
-            shadow_q[a_i] <= value_i;
-            known_q[a_i]  <= 1'b1;
+            for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+              if (a_i == slot_id_t'(slot)) begin
+                shadow_q[slot] <= value_i;
+                known_q[slot]  <= 1'b1;
+              end
+            end
           end
           // A compare against a shadow that was never set fails safe
           ChkCompareEval, ChkCompareCapture: begin
-            mismatch_o <= !known_q[a_i] || (shadow_q[a_i] != value_i);
+            mismatch_o <= !known_view[a_i] || (shadow_view[a_i] != value_i);
           end
           default: ;
         endcase
@@ -201,9 +252,9 @@ module ond_chk_shadow
         ShadowSlotInRange,
         op_valid_i |-> (int'(a_i) < NumSlots) && (int'(b_i) < NumSlots) && (int'(dst_i) < NumSlots))
   end
-  `OND_ASSERT(ShadowKnownA, (reads_a && !alu_busy_q) |-> known_q[a_i])
-  `OND_ASSERT(ShadowKnownB, (reads_b && !alu_busy_q) |-> known_q[b_i])
-  `OND_ASSERT(ShadowKnownAcc, (op_valid_i && op_i == ChkMac && !alu_busy_q) |-> known_q[dst_i])
+  `OND_ASSERT(ShadowKnownA, (reads_a && !alu_busy_q) |-> known_view[a_i])
+  `OND_ASSERT(ShadowKnownB, (reads_b && !alu_busy_q) |-> known_view[b_i])
+  `OND_ASSERT(ShadowKnownAcc, (op_valid_i && op_i == ChkMac && !alu_busy_q) |-> known_view[dst_i])
   `OND_ASSERT(ShadowProductAligned, mul_line_q[MulLatency-1] |-> product_valid)
   `OND_ASSERT_KNOWN(ShadowDoneKnown, 1'b1, op_done_o)
 

@@ -652,6 +652,32 @@ module tb_checker;
     end_job(1'b0, DetNone, name);
   endtask
 
+  // Streams of two commands on one port, both queued before the first pass.
+  // Their halves do not overlap, yet each must bind to its own pass.
+  task automatic job_queued_passes();
+    string name;
+    name = $sformatf("p=%0d n=%0d queued passes", p, n);
+    start_job();
+    random_poly(poly_a);
+    random_poly(poly_b);
+    to_mont_poly(poly_a, mont_a);
+    to_mont_poly(poly_b, mont_b);
+
+    send(ChkEval, TapPortRead, 2'b01, 0, 0, 0);
+    send(ChkCopy, TapPortRead, 2'b00, 1, 0, 0);  // 1 = a
+    send(ChkEval, TapPortRead, 2'b10, 0, 2, 0);
+    push_natural(TapPortRead, mont_a, mont_b, 1'b1, 1'b0, 0);
+    push_natural(TapPortRead, mont_a, mont_b, 1'b0, 1'b1, 0);
+    wait_taps();
+
+    send(ChkCompareEval, TapPortWrite, 2'b01, 0, 1, 0);
+    push_natural(TapPortWrite, mont_a, mont_a, 1'b1, 1'b0, 0);
+    send(ChkCompareEval, TapPortWrite, 2'b01, 0, 2, 0);
+    push_natural(TapPortWrite, mont_b, mont_b, 1'b1, 1'b0, 0);
+    measure(TapPortWrite, 1'b0, {name, " compare"});
+    end_job(1'b0, DetNone, name);
+  endtask
+
   // One wrong coefficient, a wrong capture, a capture elsewhere, poison
   task automatic job_faults();
     u64_t value_a;
@@ -839,6 +865,7 @@ module tb_checker;
       $display("p = %0d, n = %0d, psi = %0d", p, n, psi);
       job_eval_capture();
       job_arithmetic();
+      job_queued_passes();
       job_faults();
     end
     job_detectors();
