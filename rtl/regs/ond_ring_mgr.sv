@@ -1,0 +1,516 @@
+// Ring scheduling, descriptor prefetch, job hand-over and completion records
+module ond_ring_mgr
+  import ond_pkg::*;
+#(
+    parameter  int unsigned RingCount   = NumRings,
+    parameter  int unsigned IndexWidth  = 16,
+    parameter  int unsigned RecordDepth = 4,
+    parameter  int unsigned DataWidth   = AxiDataWidth,
+    localparam int unsigned RingWidth   = (RingCount > 1) ? $clog2(RingCount) : 1,
+    localparam int unsigned SizeWidth   = 4
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // ring registers
+    input  addr_t       [ RingCount-1:0]                 ring_base_i,
+    input  logic        [ RingCount-1:0][ SizeWidth-1:0] ring_size_i,
+    input  logic        [ RingCount-1:0][IndexWidth-1:0] ring_prod_i,
+    input  logic        [ RingCount-1:0]                 ring_enable_i,
+    input  logic        [ RingCount-1:0]                 ring_halt_on_error_i,
+    input  logic        [ RingCount-1:0]                 ring_retry_i,
+    input  logic        [ RingCount-1:0][           7:0] ring_slot_mask_i,
+    input  logic        [ RingCount-1:0][   NumSets-1:0] ring_set_mask_i,
+    input  logic        [ RingCount-1:0]                 ring_discard_i,
+    input  logic        [ RingCount-1:0]                 ring_halt_clear_i,
+    output logic        [ RingCount-1:0][IndexWidth-1:0] ring_cons_o,
+    output logic        [ RingCount-1:0]                 ring_halted_o,
+    // completion ring and global control
+    input  logic                                         stop_i,
+    input  logic                                         clear_fatal_i,
+    input  addr_t                                        cpl_base_i,
+    input  logic        [ SizeWidth-1:0]                 cpl_size_i,
+    input  logic        [IndexWidth-1:0]                 cpl_cons_i,
+    output logic        [IndexWidth-1:0]                 cpl_prod_o,
+    output logic                                         fatal_o,
+    output record_t                                      fatal_record_o,
+    output logic                                         record_written_o,
+    output logic                                         halt_event_o,
+    output logic                                         fatal_event_o,
+    output logic                                         busy_o,
+    // descriptor fetch
+    output logic                                         desc_req_valid_o,
+    input  logic                                         desc_req_ready_i,
+    output addr_t                                        desc_req_addr_o,
+    input  logic                                         desc_rsp_valid_i,
+    input  logic        [ DataWidth-1:0]                 desc_rsp_data_i,
+    input  logic                                         desc_rsp_last_i,
+    input  logic        [           1:0]                 desc_rsp_resp_i,
+    // completion record writes
+    output logic                                         rec_req_valid_o,
+    input  logic                                         rec_req_ready_i,
+    output addr_t                                        rec_req_addr_o,
+    output record_t                                      rec_req_data_o,
+    input  logic                                         rec_done_i,
+    input  logic        [           1:0]                 rec_done_resp_i,
+    // jobs and their results
+    output logic                                         job_valid_o,
+    input  logic                                         job_ready_i,
+    output job_t                                         job_o,
+    input  logic                                         result_valid_i,
+    input  job_result_t                                  result_i
+);
+
+  `include "ond_assert.svh"
+
+  localparam int unsigned DescBeats = DescriptorBytes * 8 / DataWidth;
+  localparam int unsigned BeatWidth = $clog2(DescBeats);
+  localparam int unsigned RecPtrWidth = $clog2(RecordDepth) + 1;
+  localparam int unsigned DescShift = $clog2(DescriptorBytes);
+  localparam int unsigned RecShift = $clog2(RecordBytes);
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [RingWidth-1:0] ring_id_t;
+  typedef logic [RecPtrWidth-1:0] rec_ptr_t;
+
+  typedef enum logic [2:0] {
+    PfIdle,
+    PfAddress,
+    PfRequest,
+    PfReceive,
+    PfReady
+  } pf_state_e;
+
+  typedef struct packed {
+    record_t record;
+    logic    last;  // final record of its descriptor
+  } rec_entry_t;
+
+  // RING STATE
+  ring_id_t                                     last_served_q;
+  logic       [  RingCount-1:0][IndexWidth-1:0] issue_index_q;
+  logic       [  RingCount-1:0][IndexWidth-1:0] cons_q;
+  logic       [  RingCount-1:0]                 halted_q;
+  logic       [  RingCount-1:0]                 halt_set;
+  logic                                         fatal_q;
+
+  // PREFETCH BUFFER
+  pf_state_e                                    pf_state_q;
+  ring_id_t                                     pf_ring_q;
+  index_t                                       pf_index_q;
+  addr_t                                        pf_addr_q;
+  logic       [  BeatWidth-1:0]                 pf_beat_q;
+  logic       [            1:0]                 pf_resp_q;
+  logic                                         pf_stale_q;
+  logic       [  DescBeats-1:0][ DataWidth-1:0] pf_data_q;
+  logic                                         pf_drop;
+
+  // CURRENT JOB
+  job_t                                         job_q;
+  logic                                         job_valid_q;
+  logic                                         job_active_q;  // offered and not yet finished
+  logic                                         job_retry_q;  // two completion entries held
+  logic                                         retry_pending_q;
+
+  // COMPLETION RING
+  index_t                                       cpl_claim_q;  // entries reserved
+  index_t                                       cpl_issue_q;  // entries given an address
+  index_t                                       cpl_prod_q;  // entries written
+  index_t                                       cpl_used;
+  logic       [   IndexWidth:0]                 cpl_capacity;
+  logic                                         room_one_q;
+  logic                                         room_two_q;
+
+  // RECORD BUFFER
+  rec_entry_t [RecordDepth-1:0]                 rec_buf_q;
+  rec_ptr_t                                     rec_push_ptr_q;
+  rec_ptr_t                                     rec_issue_ptr_q;
+  rec_ptr_t                                     rec_done_ptr_q;
+  rec_ptr_t                                     rec_count;
+  logic                                         rec_out_valid_q;
+  addr_t                                        rec_out_addr_q;
+  record_t                                      rec_out_q;
+  rec_entry_t                                   rec_done_entry;
+
+  // DECISIONS
+  logic       [  RingCount-1:0]                 ring_has_work;
+  logic                                         select_valid;
+  ring_id_t                                     select_ring;
+  logic                                         pf_need_two;
+  logic                                         offer_new;
+  logic                                         offer_retry;
+  logic                                         fetch_error_done;
+  logic                                         retry_now;
+  rec_entry_t                                   result_entry;
+  rec_entry_t                                   fetch_error_entry;
+  logic                                         rec_push;
+  rec_entry_t                                   rec_push_entry;
+  logic                                         rec_load;
+  logic       [            1:0]                 claim_add;
+  logic                                         claim_release;
+  logic                                         fatal_set;
+
+  // Index modulo the ring size
+  function automatic index_t wrap(index_t index, logic [SizeWidth-1:0] log_size);
+    return index & ~({IndexWidth{1'b1}} << log_size);
+  endfunction
+
+  // ROUND ROBIN
+  always_comb begin
+    for (int unsigned ring = 0; ring < RingCount; ring++) begin
+      ring_has_work[ring] = ring_enable_i[ring] && !halted_q[ring] && !ring_discard_i[ring]
+          && (issue_index_q[ring] != ring_prod_i[ring]);
+    end
+  end
+
+  always_comb begin
+    ring_id_t candidate;
+    select_valid = 1'b0;
+    select_ring  = last_served_q;
+    for (int unsigned offset = RingCount; offset >= 1; offset--) begin
+      candidate = last_served_q + ring_id_t'(offset);
+      if (ring_has_work[candidate]) begin
+        select_valid = 1'b1;
+        select_ring  = candidate;
+      end
+    end
+  end
+
+  // COMPLETION ROOM
+  assign cpl_used = cpl_claim_q - cpl_cons_i;
+  assign cpl_capacity = (IndexWidth + 1)'(1) << cpl_size_i;
+  assign rec_count = rec_push_ptr_q - rec_done_ptr_q;
+  assign pf_need_two = ring_retry_i[pf_ring_q];
+
+  // HAND-OVER
+  // A descriptor is dropped while it waits if its ring loses its enable or
+  // halts, or on a base or size write, STOP or FATAL; it is fetched again.
+  assign pf_drop = pf_stale_q || !ring_enable_i[pf_ring_q] || halted_q[pf_ring_q]
+      || ring_discard_i[pf_ring_q] || stop_i || fatal_q;
+
+  assign offer_new = (pf_state_q == PfReady) && !pf_drop && !pf_resp_q[1] && !job_active_q
+      && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth))
+      && (pf_need_two ? room_two_q : room_one_q);
+
+  assign offer_retry = retry_pending_q && !job_valid_q && !stop_i && !fatal_q && job_ready_i
+      && (rec_count < rec_ptr_t'(RecordDepth));
+
+  // The fetch error record skips the sequencer but waits for the job
+  // boundary. Its record then follows the record of the entry before it on
+  // the same ring, so the consumer index never passes a job still running.
+  assign fetch_error_done = (pf_state_q == PfReady) && !pf_drop && pf_resp_q[1]
+      && !job_active_q && (rec_count < rec_ptr_t'(RecordDepth)) && room_one_q;
+
+  // RECORDS
+  assign retry_now = job_retry_q && !job_q.attempt && (result_i.error == ErrFault)
+      && result_i.retry_allowed;
+
+  always_comb begin
+    result_entry = '0;
+    result_entry.record.error = result_i.error;
+    result_entry.record.detector = result_i.detector;
+    result_entry.record.command = result_i.command;
+    result_entry.record.partial = result_i.partial;
+    result_entry.record.ring = job_q.ring;
+    result_entry.record.attempt = job_q.attempt;
+    result_entry.record.index = job_q.index;
+    result_entry.record.tag = job_q.descriptor.header.tag;
+    result_entry.record.slots_invalidated = result_i.slots_invalidated;
+    result_entry.record.sets_invalidated = result_i.sets_invalidated;
+    result_entry.record.ecc_corrected = result_i.ecc_corrected;
+    result_entry.record.cycles = result_i.cycles;
+    result_entry.last = !retry_now;
+
+    fetch_error_entry = '0;
+    fetch_error_entry.record.error = (pf_resp_q == 2'b11) ? ErrFetchDecErr : ErrFetchSlvErr;
+    fetch_error_entry.record.ring = 2'(pf_ring_q);
+    fetch_error_entry.record.index = 16'(pf_index_q);
+    fetch_error_entry.record.tag = pf_data_q[0][15:0];
+    fetch_error_entry.last = 1'b1;
+  end
+
+  assign rec_push = result_valid_i || fetch_error_done;
+  assign rec_push_entry = result_valid_i ? result_entry : fetch_error_entry;
+  assign rec_load = (rec_issue_ptr_q != rec_push_ptr_q) && (!rec_out_valid_q || rec_req_ready_i);
+  assign rec_done_entry = rec_buf_q[rec_done_ptr_q[RecPtrWidth-2:0]];
+
+  assign fatal_set = rec_done_i && (rec_done_resp_i inside {2'b10, 2'b11});
+
+  always_comb begin
+    halt_set = '0;
+    if (result_valid_i && (result_i.error != ErrNone) && ring_halt_on_error_i[job_q.ring]) begin
+      halt_set[job_q.ring[RingWidth-1:0]] = 1'b1;
+    end
+    if (fetch_error_done) begin
+      halt_set[pf_ring_q] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    claim_add = 2'd0;
+    if (offer_new) begin
+      claim_add = pf_need_two ? 2'd2 : 2'd1;
+    end else if (fetch_error_done) begin
+      claim_add = 2'd1;
+    end
+  end
+
+  assign claim_release = result_valid_i && job_retry_q && !job_q.attempt && !retry_now;
+
+  // RING STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_served_q <= '0;
+      issue_index_q <= '0;
+      cons_q        <= '0;
+      halted_q      <= '0;
+      fatal_q       <= 1'b0;
+    end else begin
+      if (offer_new || fetch_error_done) begin
+        last_served_q <= pf_ring_q;
+        issue_index_q[pf_ring_q] <= issue_index_q[pf_ring_q] + index_t'(1);
+      end
+
+      if (rec_done_i && rec_done_entry.last) begin
+        cons_q[rec_done_entry.record.ring[RingWidth-1:0]]
+            <= cons_q[rec_done_entry.record.ring[RingWidth-1:0]] + index_t'(1);
+      end
+
+      halted_q <= (halted_q & ~ring_halt_clear_i) | halt_set;
+
+      if (fatal_set) begin
+        fatal_q <= 1'b1;
+      end else if (clear_fatal_i) begin
+        fatal_q <= 1'b0;
+      end
+    end
+  end
+
+  // PREFETCH
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_state_q <= PfIdle;
+      pf_ring_q  <= '0;
+      pf_index_q <= '0;
+      pf_addr_q  <= '0;
+      pf_beat_q  <= '0;
+      pf_resp_q  <= 2'b00;
+      pf_stale_q <= 1'b0;
+    end else begin
+      unique case (pf_state_q)
+        PfIdle: begin
+          if (select_valid && !stop_i && !fatal_q) begin
+            pf_state_q <= PfAddress;
+            pf_ring_q  <= select_ring;
+            pf_index_q <= issue_index_q[select_ring];
+            pf_beat_q  <= '0;
+            pf_resp_q  <= 2'b00;
+            pf_stale_q <= 1'b0;
+          end
+        end
+        PfAddress: begin
+          pf_state_q <= PfRequest;
+          pf_addr_q <= ring_base_i[pf_ring_q] + (addr_t'(wrap(
+              pf_index_q, ring_size_i[pf_ring_q]
+          )) << DescShift);
+          pf_stale_q <= pf_drop;
+        end
+        PfRequest: begin
+          if (desc_req_ready_i) begin
+            pf_state_q <= PfReceive;
+          end
+          pf_stale_q <= pf_drop;
+        end
+        PfReceive: begin
+          if (desc_rsp_valid_i) begin
+            pf_beat_q <= pf_beat_q + BeatWidth'(1);
+            if (desc_rsp_resp_i[1] && !pf_resp_q[1]) begin
+              pf_resp_q <= desc_rsp_resp_i;
+            end
+            if (desc_rsp_last_i) begin
+              pf_state_q <= PfReady;
+            end
+          end
+          pf_stale_q <= pf_drop;
+        end
+        PfReady: begin
+          if (pf_drop || offer_new || fetch_error_done) begin
+            pf_state_q <= PfIdle;
+          end
+        end
+        default: pf_state_q <= PfIdle;
+      endcase
+    end
+  end
+
+  // Descriptor data carry no reset: they are read only in PfReady
+  always_ff @(posedge clk_i) begin
+    if ((pf_state_q == PfReceive) && desc_rsp_valid_i) begin
+      pf_data_q[pf_beat_q] <= desc_rsp_data_i;
+    end
+  end
+
+  assign desc_req_valid_o = (pf_state_q == PfRequest);
+  assign desc_req_addr_o  = pf_addr_q;
+
+  // JOB
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q     <= 1'b0;
+      job_active_q    <= 1'b0;
+      job_retry_q     <= 1'b0;
+      retry_pending_q <= 1'b0;
+    end else begin
+      if (offer_new) begin
+        job_valid_q  <= 1'b1;
+        job_active_q <= 1'b1;
+        job_retry_q  <= pf_need_two;
+      end else if (offer_retry) begin
+        job_valid_q     <= 1'b1;
+        retry_pending_q <= 1'b0;
+      end else if (job_valid_q && job_ready_i) begin
+        job_valid_q <= 1'b0;
+      end
+
+      if (result_valid_i) begin
+        if (retry_now) begin
+          retry_pending_q <= 1'b1;
+        end else begin
+          job_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Job payload carries no reset; job_valid_q qualifies it
+  always_ff @(posedge clk_i) begin
+    if (offer_new) begin
+      job_q.descriptor <= descriptor_t'(pf_data_q);
+      job_q.ring       <= 2'(pf_ring_q);
+      job_q.index      <= 16'(pf_index_q);
+      job_q.attempt    <= 1'b0;
+      job_q.slot_mask  <= ring_slot_mask_i[pf_ring_q];
+      job_q.set_mask   <= ring_set_mask_i[pf_ring_q];
+    end else if (offer_retry) begin
+      job_q.attempt <= 1'b1;
+    end
+  end
+
+  assign job_valid_o = job_valid_q;
+  assign job_o       = job_q;
+
+  // COMPLETION ROOM FLAGS
+  // The room flags lag the claim pointer by a cycle to keep the subtract off
+  // the hand-over path. That is safe because two claims are never made in
+  // consecutive cycles: a claim empties the prefetch buffer, and the consumer
+  // index only ever adds room.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_one_q <= 1'b0;
+      room_two_q <= 1'b0;
+    end else begin
+      room_one_q <= ({1'b0, cpl_used} + (IndexWidth + 1)'(1)) <= cpl_capacity;
+      room_two_q <= ({1'b0, cpl_used} + (IndexWidth + 1)'(2)) <= cpl_capacity;
+    end
+  end
+
+  // COMPLETION POINTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_claim_q <= '0;
+      cpl_issue_q <= '0;
+      cpl_prod_q  <= '0;
+    end else begin
+      cpl_claim_q <= cpl_claim_q + index_t'(claim_add) - index_t'(claim_release);
+      if (rec_load) begin
+        cpl_issue_q <= cpl_issue_q + index_t'(1);
+      end
+      if (rec_done_i) begin
+        cpl_prod_q <= cpl_prod_q + index_t'(1);
+      end
+    end
+  end
+
+  // RECORD BUFFER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_push_ptr_q  <= '0;
+      rec_issue_ptr_q <= '0;
+      rec_done_ptr_q  <= '0;
+      rec_out_valid_q <= 1'b0;
+      rec_out_addr_q  <= '0;
+    end else begin
+      if (rec_push) begin
+        rec_push_ptr_q <= rec_push_ptr_q + rec_ptr_t'(1);
+      end
+      if (rec_load) begin
+        rec_issue_ptr_q <= rec_issue_ptr_q + rec_ptr_t'(1);
+        rec_out_valid_q <= 1'b1;
+        rec_out_addr_q  <= cpl_base_i + (addr_t'(wrap(cpl_issue_q, cpl_size_i)) << RecShift);
+      end else if (rec_req_ready_i) begin
+        rec_out_valid_q <= 1'b0;
+      end
+      if (rec_done_i) begin
+        rec_done_ptr_q <= rec_done_ptr_q + rec_ptr_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_push) begin
+      rec_buf_q[rec_push_ptr_q[RecPtrWidth-2:0]] <= rec_push_entry;
+    end
+    if (rec_load) begin
+      rec_out_q <= rec_buf_q[rec_issue_ptr_q[RecPtrWidth-2:0]].record;
+    end
+  end
+
+  assign rec_req_valid_o = rec_out_valid_q;
+  assign rec_req_addr_o  = rec_out_addr_q;
+  assign rec_req_data_o  = rec_out_q;
+
+  // FATAL RECORD
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_record_o <= '0;
+    end else if (fatal_set && !fatal_q) begin
+      fatal_record_o <= rec_done_entry.record;
+    end
+  end
+
+  // EVENTS AND STATUS
+  assign record_written_o = rec_done_i && !fatal_set;
+  assign halt_event_o = |halt_set;
+  assign fatal_event_o = fatal_set;
+  // A descriptor waiting in the buffer is neither a job nor a transaction
+  assign busy_o = !(pf_state_q inside {PfIdle, PfReady}) || job_active_q || (rec_count != '0);
+  assign ring_cons_o = cons_q;
+  assign ring_halted_o = halted_q;
+  assign cpl_prod_o = cpl_prod_q;
+  assign fatal_o = fatal_q;
+
+  // ASSERTIONS
+  `OND_ASSERT_HANDSHAKE(DescReqStable, desc_req_valid_o, desc_req_ready_i, desc_req_addr_o)
+  `OND_ASSERT_HANDSHAKE(RecReqStable, rec_req_valid_o, rec_req_ready_i, {rec_req_addr_o,
+                                                                         rec_req_data_o})
+  `OND_ASSERT_HANDSHAKE(JobStable, job_valid_o, job_ready_i, job_o)
+  `OND_ASSERT(DescBeatExpected, desc_rsp_valid_i |-> (pf_state_q == PfReceive))
+  `OND_ASSERT(
+      DescLastBeat,
+      (desc_rsp_valid_i && (pf_state_q == PfReceive)) |-> (desc_rsp_last_i == (pf_beat_q == BeatWidth'(DescBeats - 1))))
+  `OND_ASSERT(ResultExpected, result_valid_i |-> (job_active_q && !job_valid_q && !retry_pending_q))
+  `OND_ASSERT(ResultHasRoom, result_valid_i |-> (rec_count < rec_ptr_t'(RecordDepth)))
+  `OND_ASSERT(RecordDoneExpected,
+              rec_done_i |-> ((rec_issue_ptr_q - rec_done_ptr_q) > rec_ptr_t'(rec_out_valid_q)))
+  `OND_ASSERT(RecordBufferBound, rec_count <= rec_ptr_t'(RecordDepth))
+  `OND_ASSERT(
+      JobEntriesReserved,
+      job_valid_o |-> ((cpl_claim_q - cpl_issue_q) > index_t'(rec_ptr_t'(rec_push_ptr_q - rec_issue_ptr_q))))
+  `OND_ASSERT(JobNotStopped, $rose(job_valid_o) |-> ($past(!stop_i) && $past(!fatal_q)))
+  `OND_ASSERT_KNOWN(JobKnown, job_valid_o, job_o.ring)
+  `OND_ASSERT_KNOWN(RecordKnown, rec_req_valid_o, rec_req_addr_o)
+
+  for (genvar ring = 0; ring < RingCount; ring++) begin : gen_ring_checks
+    `OND_ASSERT(ConsBehindIssue, (issue_index_q[ring] - cons_q[ring]) <= index_t'(RecordDepth + 1))
+  end
+
+endmodule
