@@ -130,6 +130,19 @@ Where requests meet, the outcome is as follows.
   effect for the next job boundary.
 - ``CPL_CONS`` written in the same cycle as a record's reservation is seen in
   the next cycle; the engine only ever waits longer for it.
+- ``CPL_PROD`` advances on every record's write response. ``JOB_COUNT`` and
+  ``IRQ_STATUS.RECORD`` count only records written with OKAY.
+- The decision to hand a job to the sequencer is taken one cycle before the
+  hand-over. A STOP, disable or halt that arrives in that cycle does not
+  withdraw the job.
+- ``HALT_ON_ERROR`` halts the ring after every error record, also after a
+  first attempt that is retried; the retry still runs.
+- A descriptor-fetch error record takes TAG from the fetched header and is
+  written at the next job boundary, so ``RING_CONS`` never passes a job that
+  has not run.
+- A ring with ``RETRY`` set needs at least two completion entries, so with
+  ``CPL_SIZE`` = 0 it never starts a job.
+- After FATAL, the records of jobs already running are still written.
 
 Descriptor
 ----------
