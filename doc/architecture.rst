@@ -143,6 +143,21 @@ ChkMac, ChkAdd and ChkSub carry the shadows through the commands. The
 sequencer waits for the checker to be idle before any STORE and before a
 success result. The first detector of a job raises abort with its code.
 
+A few rules keep the checker's lanes and streams in step with the passes:
+
+- The checker is prepared ahead. When a job ends, the sequencer sends
+  ChkStart for that job's set, so the next job on the same set starts with
+  its secret and its powers of r already in place. A job on another set, a
+  PARAM job or a reset drops the preparation. Every job still gets a secret
+  of its own, drawn after the previous job ended.
+- A command's stream commands wait until the running pass has sent its first
+  taps, and until enough of the two lane groups are free.
+- A COEF-domain ADD or SUB whose two sources both lack a shadow first
+  evaluates source a in a read-only pass, because the checker has lanes for
+  two streams at once.
+- A PMAC whose destination lacks a shadow first captures it in a read-only
+  pass.
+
 Recovery
 --------
 
@@ -154,3 +169,11 @@ and starts the next job (or the retry) without waiting for the record's
 response. A job that ends in an error of any kind leaves none of its
 destination slots valid, because a slot that was half written would
 otherwise carry a valid tag.
+
+Coefficients on their way to a STORE carry their residue into the DMA's
+store queue, where it is checked as each group leaves the queue. A mismatch
+poisons the beat, and that beat and every later beat of the store go out
+with zero strobes. A job whose STORE has started is not retried, because
+its destination may be partly written and may be an operand of the retry.
+The destination is therefore not always left untouched: the record's
+PARTIAL bit says whether any of it was written.
