@@ -18,7 +18,7 @@ PNR_EXE      := $(shell command -v laypnr)
 EQUIV        := eqcheck
 
 # Every tool the checks call must be present, or the run fails
-FLOW_TOOLS := poppy gatesyn verilator slang
+FLOW_TOOLS := poppy gatesyn verilator verilator_coverage slang sby yosys
 
 .PHONY: tools-present
 tools-present:
