@@ -26,21 +26,15 @@ module ond_bfly_array
   `include "ond_assert.svh"
 
   // RESIDUE OF P
-  // The modulus changes only between jobs, with the lanes empty, so its
-  // residue is registered once here and shared by every lane.
-  residue_t p_residue_d;
-  residue_t p_residue_q;
+  // Every lane registers its own copy of the modulus and of this residue.
+  residue_t p_residue;
 
   ond_residue #(
     .Width(CoefWidth)
   ) u_residue_p (
     .value_i  (p_i),
-    .residue_o(p_residue_d)
+    .residue_o(p_residue)
   );
-
-  always_ff @(posedge clk_i) begin
-    p_residue_q <= p_residue_d;
-  end
 
   // LANES
   logic [NumLanes-1:0] lane_err_residue;
@@ -64,7 +58,7 @@ module ond_bfly_array
       .imm_w_i      (imm_w_i[lane]),
       .p_i          (p_i),
       .p_inv_neg_i  (p_inv_neg_i),
-      .p_residue_i  (p_residue_q),
+      .p_residue_i  (p_residue),
       .out_valid_o  (out_valid_o[lane]),
       .out0_o       (out0_o[lane]),
       .out1_o       (out1_o[lane]),

@@ -37,15 +37,26 @@ module ond_bfly_lane
   } mod_result_t;
 
   // Both candidates of a modular add or subtract are formed from the operands
-  // in parallel, so each stays one carry chain deep.
+  // in parallel, so each stays one carry chain deep. The three-operand sums
+  // are written in carry-save form because synthesis otherwise shares x + y or
+  // x - y between the candidates and chains two adders.
+  typedef logic [CoefWidth+1:0] wide_sum_t;
+
+  function automatic wide_sum_t add_three(wide_sum_t first, wide_sum_t second, wide_sum_t third);
+    wide_sum_t sum_bits;
+    wide_sum_t carry_bits;
+    sum_bits   = first ^ second ^ third;
+    carry_bits = (first & second) | (first & third) | (second & third);
+    return sum_bits + (carry_bits << 1) + wide_sum_t'(1);
+  endfunction
 
   // x + y mod p; carry is set when p was subtracted
   function automatic mod_result_t add_mod(coef_t lhs, coef_t rhs, coef_t modulus);
-    coef_t sum;
-    logic [CoefWidth+1:0] reduced;
+    coef_t       sum;
+    wide_sum_t   reduced;
     mod_result_t result;
     sum = lhs + rhs;
-    reduced = {2'b0, lhs} + {2'b0, rhs} - {2'b0, modulus};
+    reduced = add_three(wide_sum_t'(lhs), wide_sum_t'(rhs), ~wide_sum_t'(modulus));
     result.carry = !reduced[CoefWidth+1];
     result.value = result.carry ? coef_t'(reduced) : sum;
     return result;
@@ -53,11 +64,11 @@ module ond_bfly_lane
 
   // x - y mod p; carry is set when p was added
   function automatic mod_result_t sub_mod(coef_t lhs, coef_t rhs, coef_t modulus);
-    logic [CoefWidth:0] difference;
-    coef_t wrapped;
-    mod_result_t result;
+    logic        [CoefWidth:0] difference;
+    coef_t                     wrapped;
+    mod_result_t               result;
     difference = {1'b0, lhs} - {1'b0, rhs};
-    wrapped = lhs - rhs + modulus;
+    wrapped = coef_t'(add_three(wide_sum_t'(lhs), ~wide_sum_t'(rhs), wide_sum_t'(modulus)));
     result.carry = difference[CoefWidth];
     result.value = result.carry ? wrapped : coef_t'(difference);
     return result;
@@ -95,6 +106,25 @@ module ond_bfly_lane
   function automatic logic mode_uses_mul(lane_mode_e mode);
     return mode inside {LaneCt, LaneGs, LaneMul, LaneMac};
   endfunction
+
+  // MODULUS COPIES
+  // Each lane holds its own copies of the modulus constants to keep the
+  // sequencer register off every adder. They lag by one cycle, which is safe
+  // because the sequencer changes p at least four cycles before the first
+  // operation of a job reaches the lanes.
+  coef_t    p_pre_q;  // pre-adder
+  coef_t    p_post_q;  // post-adder and output check
+  coef_t    p_mul_q;  // multiplier
+  coef_t    p_inv_neg_q;
+  residue_t p_residue_q;
+
+  always_ff @(posedge clk_i) begin
+    p_pre_q     <= p_i;
+    p_post_q    <= p_i;
+    p_mul_q     <= p_i;
+    p_inv_neg_q <= p_inv_neg_i;
+    p_residue_q <= p_residue_i;
+  end
 
   // OPERAND SELECT
   picked_t     group_x_pick;
@@ -140,8 +170,8 @@ module ond_bfly_lane
       || mode_bad;
 
   // PRE-ADDER
-  assign pre_sum = add_mod(x_sel.value, y_sel.value, p_i);
-  assign pre_difference = sub_mod(x_sel.value, y_sel.value, p_i);
+  assign pre_sum = add_mod(x_sel.value, y_sel.value, p_pre_q);
+  assign pre_difference = sub_mod(x_sel.value, y_sel.value, p_pre_q);
 
   // CONTROL COPY COMPARE
   assign ctrl_mismatch = (ctrl_i.valid || ctrl_check_i.valid) && (ctrl_i != ctrl_check_i);
@@ -212,8 +242,8 @@ module ond_bfly_lane
     .valid_i      (mul_valid),
     .a_i          (mul_a_q),
     .b_i          (mul_b_q),
-    .p_i          (p_i),
-    .p_inv_neg_i  (p_inv_neg_i),
+    .p_i          (p_mul_q),
+    .p_inv_neg_i  (p_inv_neg_q),
     .valid_o      (product_valid),
     .product_o    (product),
     .quotient_o   (quotient),
@@ -229,8 +259,8 @@ module ond_bfly_lane
   logic        out0_carry_d;
   logic        out1_carry_d;
 
-  assign post_sum = add_mod(x_q[PostStage], product, p_i);
-  assign post_difference = sub_mod(x_q[PostStage], product, p_i);
+  assign post_sum = add_mod(x_q[PostStage], product, p_post_q);
+  assign post_difference = sub_mod(x_q[PostStage], product, p_post_q);
 
   always_comb begin
     out0_d = '0;
@@ -289,7 +319,7 @@ module ond_bfly_lane
     .imm_x_residue_i  (imm_x_i.residue),
     .imm_y_residue_i  (imm_y_i.residue),
     .imm_w_residue_i  (imm_w_i.residue),
-    .p_residue_i      (p_residue_i),
+    .p_residue_i      (p_residue_q),
     .mul_a_i          (mul_a_q),
     .mul_b_i          (mul_b_q),
     .pre_carry_i      (pre_carry_q),
@@ -324,7 +354,8 @@ module ond_bfly_lane
   assign err_counter_o = counter_error_q || predict_err_counter;
 
   // ASSERTIONS
-  `OND_ASSERT(OutputsReduced, out_valid_o && !out0_o.poison |-> (out0_q < p_i) && (out1_q < p_i))
+  `OND_ASSERT(OutputsReduced,
+              out_valid_o && !out0_o.poison |-> (out0_q < p_post_q) && (out1_q < p_post_q))
   `OND_ASSERT_KNOWN(ValidKnown, 1'b1, {out_valid_o, err_residue_o, err_counter_o})
   `OND_ASSERT_KNOWN(OutputKnown, out_valid_o, {out0_o, out1_o})
 

@@ -211,14 +211,21 @@ module ond_scratchpad
     end
   end
 
-  lane_select_t                     rd_select_2_q [NumReadGroups][NumCopies];
+  lane_select_t                     rd_select_2_q  [NumReadGroups][   NumCopies];
   logic         [NumReadGroups-1:0] rd_poison_2_q;
+  logic         [     NumSlots-1:0] rd_slot_hot_2_q[NumReadGroups][BanksPerSlot];  // primary slot
 
+  // The slot select is decoded here and held once per bank, to keep the slot
+  // compare off the decoder inputs. Every copy is checked against the check
+  // slot in stage 3, and resets to slot 0 to agree with rd_select_2_q.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned group = 0; group < NumReadGroups; group++) begin
         for (int unsigned copy = 0; copy < NumCopies; copy++) begin
           rd_select_2_q[group][copy] <= '0;
+        end
+        for (int unsigned bank = 0; bank < BanksPerSlot; bank++) begin
+          rd_slot_hot_2_q[group][bank] <= NumSlots'(1);
         end
       end
       rd_poison_2_q <= '0;
@@ -228,6 +235,11 @@ module ond_scratchpad
           rd_select_2_q[group][copy].slot    <= rd_map_q[group][copy].slot;
           rd_select_2_q[group][copy].lane_en <= rd_map_q[group][copy].lane_en;
           rd_select_2_q[group][copy].bank    <= rd_map_q[group][copy].bank;
+        end
+        for (int unsigned bank = 0; bank < BanksPerSlot; bank++) begin
+          for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+            rd_slot_hot_2_q[group][bank][slot] <= rd_map_q[group][0].slot == slot_id_t'(slot);
+          end
         end
       end
       rd_poison_2_q <= rd_port_poison;
@@ -245,8 +257,12 @@ module ond_scratchpad
       for (int unsigned bank = 0; bank < BanksPerSlot; bank++) begin
         rd_slot_code[group][bank] = '0;
         for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-          if (rd_select_2_q[group][0].slot == slot_id_t'(slot)) begin
-            rd_slot_code[group][bank] = rd_code[slot][bank];
+          if (rd_slot_hot_2_q[group][bank][slot]
+              != (rd_select_2_q[group][1].slot == slot_id_t'(slot))) begin
+            rd_slot_mismatch[group] = 1'b1;
+          end
+          if (rd_slot_hot_2_q[group][bank][slot]) begin
+            rd_slot_code[group][bank] |= rd_code[slot][bank];
           end
         end
       end

@@ -92,11 +92,14 @@ module ond_param_gen
   // Serial arithmetic
   coef_t                                 r2_q;
   coef_t                                 product_check_q;
+  coef_t                                 check_multiplicand_q;  // p << step
+  coef_t                                 check_multiplier_q;  // p_inv_neg >> step
   logic         [         StepWidth-1:0] step_q;
   coef_t                                 one_q;
   coef_t                                 psi_q;
   coef_t                                 n_inv_q;
   coef_t                                 psi_last_q;  // psi^(n-1)
+  coef_t                                 psi_last_neg_q;  // p - psi^(n-1)
   coef_t                                 psi_inv2_q;
   logic         [                   2:0] const_count_q;
 
@@ -181,8 +184,8 @@ module ond_param_gen
         if (const_count_q == 3'd0 && !tag_full) begin
           issue          = 1'b1;
           issue_tag.kind = TagInverse;
-          operand_y      = p_q - psi_last_q;
-          operand_w      = p_q - psi_last_q;
+          operand_y      = psi_last_neg_q;
+          operand_w      = psi_last_neg_q;
         end
       end
       StBoot: begin
@@ -457,50 +460,54 @@ module ond_param_gen
   assign halved_sum = n_inv_q[0] ? ({1'b0, n_inv_q} + {1'b0, p_q}) : {1'b0, n_inv_q};
 
   // p * p_inv_neg mod R, one bit of p_inv_neg a cycle
-  assign product_check_next = product_check_q
-                              + (p_inv_neg_q[step_q[4:0]] ? (p_q << step_q[4:0]) : '0);
+  assign product_check_next = product_check_q + (check_multiplier_q[0] ? check_multiplicand_q : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      block_q         <= '0;
-      set_q           <= 1'b0;
-      log_n_q         <= '0;
-      p_q             <= '0;
-      p_inv_neg_q     <= '0;
-      r2_q            <= '0;
-      product_check_q <= '0;
-      step_q          <= '0;
-      one_q           <= '0;
-      psi_q           <= '0;
-      n_inv_q         <= '0;
-      psi_last_q      <= '0;
-      psi_inv2_q      <= '0;
-      const_count_q   <= '0;
-      base_q          <= '0;
-      stride_q        <= '0;
-      boot_index_q    <= '0;
-      boot_wait_q     <= 1'b0;
-      issue_chain_q   <= '0;
-      issue_round_q   <= '0;
-      seg_length_q    <= '0;
-      chain_ready_q   <= '0;
-      chain_value_q   <= '0;
-      chain_end_q     <= '0;
-      fail_q          <= 1'b0;
+      block_q              <= '0;
+      set_q                <= 1'b0;
+      log_n_q              <= '0;
+      p_q                  <= '0;
+      p_inv_neg_q          <= '0;
+      r2_q                 <= '0;
+      product_check_q      <= '0;
+      check_multiplicand_q <= '0;
+      check_multiplier_q   <= '0;
+      step_q               <= '0;
+      one_q                <= '0;
+      psi_q                <= '0;
+      n_inv_q              <= '0;
+      psi_last_q           <= '0;
+      psi_last_neg_q       <= '0;
+      psi_inv2_q           <= '0;
+      const_count_q        <= '0;
+      base_q               <= '0;
+      stride_q             <= '0;
+      boot_index_q         <= '0;
+      boot_wait_q          <= 1'b0;
+      issue_chain_q        <= '0;
+      issue_round_q        <= '0;
+      seg_length_q         <= '0;
+      chain_ready_q        <= '0;
+      chain_value_q        <= '0;
+      chain_end_q          <= '0;
+      fail_q               <= 1'b0;
     end else begin
       unique case (state_q)
         StIdle: begin
           if (start_i) begin
-            block_q         <= block_i;
-            set_q           <= set_i;
-            log_n_q         <= log_n_t'(block_i.log_n);
-            p_q             <= coef_t'(block_i.p);
-            p_inv_neg_q     <= coef_t'(block_i.p_inv_neg);
-            r2_q            <= coef_t'(1);
-            product_check_q <= '0;
-            step_q          <= '0;
-            const_count_q   <= '0;
-            fail_q          <= 1'b0;
+            block_q              <= block_i;
+            set_q                <= set_i;
+            log_n_q              <= log_n_t'(block_i.log_n);
+            p_q                  <= coef_t'(block_i.p);
+            p_inv_neg_q          <= coef_t'(block_i.p_inv_neg);
+            r2_q                 <= coef_t'(1);
+            product_check_q      <= '0;
+            check_multiplicand_q <= coef_t'(block_i.p);
+            check_multiplier_q   <= coef_t'(block_i.p_inv_neg);
+            step_q               <= '0;
+            const_count_q        <= '0;
+            fail_q               <= 1'b0;
           end
         end
 
@@ -513,6 +520,8 @@ module ond_param_gen
           end
           if (step_q < StepWidth'(CoefWidth)) begin
             product_check_q <= product_check_next;
+            check_multiplicand_q <= check_multiplicand_q << 1;
+            check_multiplier_q <= check_multiplier_q >> 1;
           end
           if (double_done && product_check_q != '1) begin
             fail_q <= 1'b1;
@@ -550,7 +559,7 @@ module ond_param_gen
               seg_length_q <= index_t'(1) << (log_n_q - 1'b1);
             end
             default: begin
-              base_q       <= p_q - psi_last_q;
+              base_q       <= psi_last_neg_q;
               seg_length_q <= index_t'(1) << log_n_q;
             end
           endcase
@@ -613,15 +622,18 @@ module ond_param_gen
       end
       if (state_q == StSegStart) begin
         chain_value_q[1] <= (segment_q == SegF) ? psi_q
-                          : (segment_q == SegW) ? psi_inv2_q : p_q - psi_last_q;
+                          : (segment_q == SegW) ? psi_inv2_q : psi_last_neg_q;
         chain_end_q[1]   <= p_q - ((segment_q == SegF) ? psi_q
-                          : (segment_q == SegW) ? psi_inv2_q : p_q - psi_last_q);
+                          : (segment_q == SegW) ? psi_inv2_q : psi_last_neg_q);
         chain_ready_q[1] <= (segment_q != SegP);
       end
 
       if (issue && state_q == StStep) begin
         chain_ready_q[issue_chain_q] <= 1'b0;
       end
+
+      // Registered a cycle ahead of StInverse, which waits for the tags to drain
+      psi_last_neg_q <= p_q - psi_last_q;
 
       // Results
       if (result) begin
