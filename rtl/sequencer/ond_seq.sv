@@ -23,6 +23,7 @@ module ond_seq
     output logic ld_ready_o,
     input raw_t [NumLanes-1:0] ld_data_i,
     output logic st_valid_o,  // WriteDelay after issue, data is lane output 0
+    output logic st_poison_o,
     input logic st_credit_i,
     output logic dma_abort_o,
     input logic dma_idle_i,
@@ -286,6 +287,7 @@ module ond_seq
       .chk_tap_rd_o        (chk_tap_rd_o),
       .chk_tap_wr_o        (chk_tap_wr_o),
       .st_valid_o          (st_valid_o),
+      .st_poison_o         (st_poison_o),
       .st_credit_i         (st_credit_i)
   );
 

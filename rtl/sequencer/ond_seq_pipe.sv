@@ -58,6 +58,7 @@ module ond_seq_pipe
     output chk_tap_t                  chk_tap_rd_o,
     output chk_tap_t                  chk_tap_wr_o,
     output logic                      st_valid_o,
+    output logic                      st_poison_o,
     input  logic                      st_credit_i
 );
 
@@ -72,6 +73,7 @@ module ond_seq_pipe
     lane_ctrl_t [NumLanes-1:0] lane;
     sp_req_t                   wr0;
     sp_req_t                   wr1;
+    logic                      to_store;
   } check_issue_t;
 
   localparam int unsigned CreditWidth = $clog2(StoreFifoDepth + 1);
@@ -101,10 +103,11 @@ module ond_seq_pipe
       check_d.rd_x = issue_check_i.rd_x;
       check_d.rd_y = issue_check_i.rd_y;
       check_d.rd_w = issue_check_i.rd_w;
-      check_d.tw   = issue_check_i.tw;
+      check_d.tw = issue_check_i.tw;
       check_d.lane = issue_check_i.lane;
-      check_d.wr0  = issue_check_i.wr0;
-      check_d.wr1  = issue_check_i.wr1;
+      check_d.wr0 = issue_check_i.wr0;
+      check_d.wr1 = issue_check_i.wr1;
+      check_d.to_store = issue_check_i.to_store && !verify_pass_i;
     end
   end
 
@@ -141,6 +144,8 @@ module ond_seq_pipe
   assign tw_rd_check_o   = ~check_inv_q.tw;
 
   // Copy mismatch on the fields that are not compared downstream
+  logic lane_store_mismatch;
+  logic store_mismatch;
   logic mismatch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,7 +154,8 @@ module ond_seq_pipe
     end else begin
       mismatch_q <= (fire != fire_check)
           || (fire && ((issue_i.last != issue_check_i.last)
-          || (issue_i.to_store != issue_check_i.to_store)));
+          || (issue_i.to_store != issue_check_i.to_store)))
+          || lane_store_mismatch || store_mismatch;
     end
   end
 
@@ -168,26 +174,29 @@ module ond_seq_pipe
   end
 
   // LANE FIELDS TO ReadLatency
-  lane_ctrl_t [NumLanes-1:0] lane_q          [1:ReadLatency];
-  lane_ctrl_t [NumLanes-1:0] lane_check_inv_q[1:ReadLatency];
-  chk_tap_t                  tap_rd_q        [1:ReadLatency];
-  operand_t   [NumLanes-1:0] imm_y_q         [1:ReadLatency];
-  logic                      lane_store_q    [1:ReadLatency];
+  lane_ctrl_t [NumLanes-1:0] lane_q              [1:ReadLatency];
+  lane_ctrl_t [NumLanes-1:0] lane_check_inv_q    [1:ReadLatency];
+  chk_tap_t                  tap_rd_q            [1:ReadLatency];
+  operand_t   [NumLanes-1:0] imm_y_q             [1:ReadLatency];
+  logic                      lane_store_q        [1:ReadLatency];
+  logic                      lane_store_check_n_q[1:ReadLatency];  // held inverted
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned stage = 1; stage <= ReadLatency; stage++) begin
-        lane_q[stage]           <= '0;
-        lane_check_inv_q[stage] <= '1;
-        tap_rd_q[stage]         <= '0;
-        imm_y_q[stage]          <= '0;
-        lane_store_q[stage]     <= 1'b0;
+        lane_q[stage]               <= '0;
+        lane_check_inv_q[stage]     <= '1;
+        tap_rd_q[stage]             <= '0;
+        imm_y_q[stage]              <= '0;
+        lane_store_q[stage]         <= 1'b0;
+        lane_store_check_n_q[stage] <= 1'b1;
       end
     end else begin
-      lane_q[1]           <= issue_q.lane;
-      lane_check_inv_q[1] <= check_inv_q.lane;
-      tap_rd_q[1]         <= issue_q.tap_rd;
-      lane_store_q[1]     <= issue_q.to_store;
+      lane_store_check_n_q[1] <= check_inv_q.to_store;
+      lane_q[1]               <= issue_q.lane;
+      lane_check_inv_q[1]     <= check_inv_q.lane;
+      tap_rd_q[1]             <= issue_q.tap_rd;
+      lane_store_q[1]         <= issue_q.to_store;
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
         imm_y_q[1][lane] <= '{
             value: load_value_q[lane],
@@ -196,47 +205,52 @@ module ond_seq_pipe
         };
       end
       for (int unsigned stage = 2; stage <= ReadLatency; stage++) begin
-        lane_q[stage]           <= lane_q[stage-1];
-        lane_check_inv_q[stage] <= lane_check_inv_q[stage-1];
-        tap_rd_q[stage]         <= tap_rd_q[stage-1];
-        imm_y_q[stage]          <= imm_y_q[stage-1];
-        lane_store_q[stage]     <= lane_store_q[stage-1];
+        lane_q[stage]               <= lane_q[stage-1];
+        lane_check_inv_q[stage]     <= lane_check_inv_q[stage-1];
+        tap_rd_q[stage]             <= tap_rd_q[stage-1];
+        imm_y_q[stage]              <= imm_y_q[stage-1];
+        lane_store_q[stage]         <= lane_store_q[stage-1];
+        lane_store_check_n_q[stage] <= lane_store_check_n_q[stage-1];
       end
     end
   end
 
   // WRITE FIELDS TO WriteDelay
-  sp_req_t  wr0_q          [1:WriteDelay];
-  sp_req_t  wr1_q          [1:WriteDelay];
-  sp_req_t  wr0_check_inv_q[1:WriteDelay];
-  sp_req_t  wr1_check_inv_q[1:WriteDelay];
-  chk_tap_t tap_wr_q       [1:WriteDelay];
-  logic     to_store_q     [1:WriteDelay];
+  sp_req_t  wr0_q             [1:WriteDelay];
+  sp_req_t  wr1_q             [1:WriteDelay];
+  sp_req_t  wr0_check_inv_q   [1:WriteDelay];
+  sp_req_t  wr1_check_inv_q   [1:WriteDelay];
+  chk_tap_t tap_wr_q          [1:WriteDelay];
+  logic     to_store_q        [1:WriteDelay];
+  logic     to_store_check_n_q[1:WriteDelay];  // held inverted
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned stage = 1; stage <= WriteDelay; stage++) begin
-        wr0_q[stage]           <= '0;
-        wr1_q[stage]           <= '0;
-        wr0_check_inv_q[stage] <= '1;
-        wr1_check_inv_q[stage] <= '1;
-        tap_wr_q[stage]        <= '0;
-        to_store_q[stage]      <= 1'b0;
+        wr0_q[stage]              <= '0;
+        wr1_q[stage]              <= '0;
+        wr0_check_inv_q[stage]    <= '1;
+        wr1_check_inv_q[stage]    <= '1;
+        tap_wr_q[stage]           <= '0;
+        to_store_q[stage]         <= 1'b0;
+        to_store_check_n_q[stage] <= 1'b1;
       end
     end else begin
-      wr0_q[1]           <= issue_q.wr0;
-      wr1_q[1]           <= issue_q.wr1;
-      wr0_check_inv_q[1] <= check_inv_q.wr0;
-      wr1_check_inv_q[1] <= check_inv_q.wr1;
-      tap_wr_q[1]        <= issue_q.tap_wr;
-      to_store_q[1]      <= issue_q.to_store;
+      to_store_check_n_q[1] <= check_inv_q.to_store;
+      wr0_q[1]              <= issue_q.wr0;
+      wr1_q[1]              <= issue_q.wr1;
+      wr0_check_inv_q[1]    <= check_inv_q.wr0;
+      wr1_check_inv_q[1]    <= check_inv_q.wr1;
+      tap_wr_q[1]           <= issue_q.tap_wr;
+      to_store_q[1]         <= issue_q.to_store;
       for (int unsigned stage = 2; stage <= WriteDelay; stage++) begin
-        wr0_q[stage]           <= wr0_q[stage-1];
-        wr1_q[stage]           <= wr1_q[stage-1];
-        wr0_check_inv_q[stage] <= wr0_check_inv_q[stage-1];
-        wr1_check_inv_q[stage] <= wr1_check_inv_q[stage-1];
-        tap_wr_q[stage]        <= tap_wr_q[stage-1];
-        to_store_q[stage]      <= to_store_q[stage-1];
+        wr0_q[stage]              <= wr0_q[stage-1];
+        wr1_q[stage]              <= wr1_q[stage-1];
+        wr0_check_inv_q[stage]    <= wr0_check_inv_q[stage-1];
+        wr1_check_inv_q[stage]    <= wr1_check_inv_q[stage-1];
+        tap_wr_q[stage]           <= tap_wr_q[stage-1];
+        to_store_q[stage]         <= to_store_q[stage-1];
+        to_store_check_n_q[stage] <= to_store_check_n_q[stage-1];
       end
     end
   end
@@ -248,6 +262,28 @@ module ond_seq_pipe
   assign chk_tap_wr_o   = tap_wr_q[WriteDelay];
   assign chk_tap_rd_o   = tap_rd_q[ReadLatency];
   assign st_valid_o     = to_store_q[WriteDelay] && store_enable_i;
+
+  // STORE STEERING CHECK
+  // The store flags of both copies meet where they steer data: the operand
+  // one and the push into the DMA. A mismatch poisons the store from that
+  // group on, so a shifted or foreign group never reaches memory with
+  // strobes, and raises the copy detector.
+  logic store_poison_q;
+
+  assign lane_store_mismatch = lane_store_q[ReadLatency] == lane_store_check_n_q[ReadLatency];
+  assign store_mismatch      = to_store_q[WriteDelay] == to_store_check_n_q[WriteDelay];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_poison_q <= 1'b0;
+    end else if (credit_reset_i) begin
+      store_poison_q <= 1'b0;
+    end else if (store_mismatch) begin
+      store_poison_q <= 1'b1;
+    end
+  end
+
+  assign st_poison_o = store_mismatch || store_poison_q;
 
   // JOB CONSTANTS
   operand_t r2_q;
@@ -314,6 +350,7 @@ module ond_seq_pipe
       imm_x_o[lane]           = '0;
       imm_y_o[lane]           = imm_y_q[ReadLatency][lane];
       imm_w_o[lane]           = lane_store_q[ReadLatency] ? OperandOne : r2_q;
+      imm_w_o[lane].poison    = lane_store_mismatch;
     end
     if (pg_active_q) begin
       lane_ctrl_o[0]       = pg_ctrl_q;
