@@ -22,8 +22,15 @@ UNIT_TESTS := bankmap:tb_bankmap \
 
 TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply \
                    descriptor_errors widths pointwise bus_errors reset_traffic rings \
-                   registers backpressure flow_control ring_errors resident_ops random_jobs
+                   registers backpressure flow_control ring_errors resident_ops random_jobs \
+                   store_fault_retry load_error_slot prefetch_discard reset_idle reset_busy \
+                   record_write_error store_error_other_ring two_sets cpl_ring_full fetch_error \
+                   fault_campaign fault_recovery fault_r1_resident fault_r2_select \
+                   fault_r7_store fault_r10_twiddle_ecc fault_twiddle_mid_layer
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
+
+# The fault campaign runs 2,000 jobs, past the testbench's default watchdog
+PLUSARGS_fault_campaign := +max_cycles=12000000
 
 .PHONY: all ci lint test elab unit top vectors synth pnr formal mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
@@ -35,6 +42,8 @@ ci: tools-present
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) formal
+	$(MAKE) coverage
 	$(MAKE) mutants
 
 # LINT
@@ -66,7 +75,7 @@ define top_rule
 $(call top_log,$(1),$(2)): FORCE
 	@mkdir -p $$(dir $$@)
 	@echo "run top $(1) ($(2))"
-	@$(SIM) -F dv/tb/tb_$(2).f $(SIM_TOP) tb_top $(SIM_SEED) $(SEED) +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
+	@$(SIM) -F dv/tb/tb_$(2).f $(SIM_TOP) tb_top $(SIM_SEED) $(SEED) +test=$(1) $(PLUSARGS_$(1)) > $$@ 2>&1; echo $$$$? > $$@.rc
 TOP_LOGS += $(call top_log,$(1),$(2))
 endef
 
@@ -89,6 +98,44 @@ vectors:
 	@mkdir -p $(BUILD_DIR)/vectors
 	$(PYTHON) dv/scripts/gen_vectors.py --out $(BUILD_DIR)/vectors
 	diff -r -q $(BUILD_DIR)/vectors dv/tests/cases
+
+# COVERAGE
+# Line, branch and cover-point coverage of the top-level tests, built with Verilator
+COVERAGE_DIR   := $(BUILD_DIR)/coverage
+COVERAGE_MIN   ?= 90
+COVERAGE_TESTS ?= param_and_multiply roundtrip target_multiply target_busy descriptor_errors \
+                  widths pointwise bus_errors reset_traffic rings registers backpressure \
+                  random_jobs resident_ops flow_control ring_errors store_fault_retry \
+                  load_error_slot prefetch_discard reset_idle reset_busy record_write_error \
+                  store_error_other_ring two_sets cpl_ring_full fetch_error
+COVERAGE_FLAGS := --cc --exe --build --timing --assert --coverage-line --coverage-user \
+                  -Wno-fatal -Wno-lint -Wno-style -j 2
+
+.PHONY: coverage
+coverage:
+	@rm -rf $(COVERAGE_DIR)
+	@for build in $(BUILDS); do \
+	  mkdir -p $(COVERAGE_DIR)/$$build/runs; \
+	  echo "build coverage model ($$build)"; \
+	  verilator $(COVERAGE_FLAGS) -F dv/tb/tb_$$build.f dv/scripts/coverage_main.cpp \
+	    --top-module tb_top -Mdir $(COVERAGE_DIR)/$$build/obj -o tb_top \
+	    > $(COVERAGE_DIR)/$$build/build.log 2>&1 \
+	    || { tail -20 $(COVERAGE_DIR)/$$build/build.log; exit 1; }; \
+	  for test in $(COVERAGE_TESTS); do \
+	    run=$(COVERAGE_DIR)/$$build/runs/$$test; \
+	    $(COVERAGE_DIR)/$$build/obj/tb_top +test=$$test +seed=$(SEED) \
+	      +verilator+coverage+file+$$run.dat > $$run.log 2>&1; \
+	    echo "$$?" > $$run.log.rc; \
+	    test -s $$run.dat || { echo "no coverage from $$build $$test"; exit 1; }; \
+	  done; \
+	done
+	@for rc in $(COVERAGE_DIR)/*/runs/*.rc; do \
+	  test "$$(cat $$rc)" = 0 || echo "failed, coverage still counted: $${rc%.log.rc}"; \
+	done
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*/runs/*.dat
+	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
+	$(PYTHON) dv/scripts/coverage.py --minimum $(COVERAGE_MIN) \
+	  $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 
 # SYNTHESIS
 # FLOW_HOME is the flow folder of an OpenROAD-flow-scripts installation
@@ -138,8 +185,10 @@ mutants:
 	$(PYTHON) dv/mutants/run.py
 
 # FORMAL
+# Bounded proof of the ring manager (depth in ring.sby) and its cover points
 formal:
-	sby -f -d $(BUILD_DIR)/formal/ring formal/ring/ring.sby
+	sby -f -d $(BUILD_DIR)/formal/ring_bmc formal/ring/ring.sby bmc
+	sby -f -d $(BUILD_DIR)/formal/ring_cover formal/ring/ring.sby cover
 
 clean:
 	rm -rf $(BUILD_DIR)

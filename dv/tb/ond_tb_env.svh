@@ -327,6 +327,8 @@ class ond_tb_env;
   `include "ond_tb_tests.svh"
   `include "ond_tb_tests_directed.svh"
   `include "ond_tb_tests_random.svh"
+  `include "ond_tb_tests_host.svh"
+  `include "ond_tb_tests_fault.svh"
 
   // TEST SELECTION
   task run();
@@ -351,6 +353,23 @@ class ond_tb_env;
       "resident_ops": test_resident_ops();
       "flow_control": test_flow_control();
       "ring_errors": test_ring_errors();
+      "store_fault_retry": test_store_fault_retry();
+      "load_error_slot": test_load_error_slot();
+      "prefetch_discard": test_prefetch_discard();
+      "reset_idle": test_reset_idle();
+      "reset_busy": test_reset_busy();
+      "record_write_error": test_record_write_error();
+      "store_error_other_ring": test_store_error_other_ring();
+      "two_sets": test_two_sets();
+      "cpl_ring_full": test_cpl_ring_full();
+      "fetch_error": test_fetch_error();
+      "fault_campaign": test_fault_campaign();
+      "fault_recovery": test_fault_recovery();
+      "fault_r1_resident": test_fault_r1_resident();
+      "fault_r2_select": test_fault_r2_select();
+      "fault_r7_store": test_fault_r7_store();
+      "fault_r10_twiddle_ecc": test_fault_r10_twiddle_ecc();
+      "fault_twiddle_mid_layer": test_fault_twiddle_mid_layer();
       default: give_up($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

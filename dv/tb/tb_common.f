@@ -7,4 +7,5 @@ ond_tb_test_pkg.sv
 ond_tb_axi_mem.sv
 ond_tb_axi_checker.sv
 ond_tb_entropy.sv
+ond_tb_fault_inject.sv
 tb_top.sv

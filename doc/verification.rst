@@ -1,0 +1,257 @@
+Ondangwa-NTT verification
+=========================
+
+We verify the engine from its specification (the interface document) against a
+transaction-level reference model. The tests and the model were written without
+reading the RTL, and where the two disagree the specification decides. The
+hardest units also have their own testbenches. Everything else is checked at
+the top level through the AXI4-Lite port, the AXI4 memory and the completion
+records, the way software sees the block.
+
+Testbench
+---------
+
+The top-level testbench (``dv/tb``) is class based. One environment class
+drives the control port, keeps the reference model and the scoreboard, and
+holds every test as a task. A test is chosen at run time with
+``+test=<name>``, and the seed with ``+seed=<n>``. The same sources build both
+builds, and the file lists ``tb_small.f`` and ``tb_large.f`` select the build.
+
+===========================  ====================================================
+file                         contents
+===========================  ====================================================
+``tb_top.sv``                the engine, the memory and entropy models, the clock,
+                             cycle counters for the targets, quiet-in-reset check
+``ond_tb_env.svh``           AXI4-Lite driver, ring and completion ring handling,
+                             job submission and record collection, test dispatch
+``ond_tb_model.svh``         reference model, command by command on slots
+``ond_tb_scoreboard.svh``    record fields against the model, stored bytes
+                             against the model image, coefficients below p
+``ond_tb_mem.svh``           sparse memory, allowed regions, error regions,
+                             coefficient packing
+``ond_tb_axi_mem.sv``        AXI4 subordinate over that memory, random stalls,
+                             set read and write latencies, SLVERR and DECERR
+``ond_tb_axi_checker.sv``    manager rules of the specification (ID 0,
+                             INCR, burst length, 4 KB, outstanding limits)
+``ond_tb_entropy.sv``        random words on the entropy port, with gaps
+``ond_tb_fault_inject.sv``   single-bit flips on named sites, bound into the
+                             engine by ``tb_fault_small.f`` and ``tb_fault_large.f``
+``ond_tb_tests*.svh``        the tests
+===========================  ====================================================
+
+The memory model answers reads after 10 cycles and write responses after 2 by
+default, which is also the setting of the target measurements. A test can
+raise either latency or add random stalls on every channel. Writes by the
+engine are accepted only inside regions that a job has allowed, so a byte
+written anywhere else fails the test at its end.
+
+The memory and entropy models share the engine's reset. A reset therefore
+always resets the attached subordinate in the same cycle.
+
+Reference model
+---------------
+
+The model is a SystemVerilog class that runs a descriptor command by command
+on its own copy of the slots and parameter sets, in plain modular arithmetic
+(no Montgomery form). It predicts the record of every job (error code, failing
+command, scrubbed slots) and the bytes of every store. Its checks follow the
+order of the error table in the specification, and a failed job invalidates
+every destination slot the job names, as the engine must.
+
+The model is checked on its own by ``model_selftest`` against vector files
+written by ``dv/scripts/gen_vectors.py``. The script computes each product
+both by galois' NTT and by a schoolbook negacyclic product in Python integers,
+over primes found with galois, three per n and build (``dv/tests/cases``).
+``make vectors`` regenerates them and compares.
+
+Unit tests
+----------
+
+=================  ==========================================================
+testbench          what it shows
+=================  ==========================================================
+bankmap            the bank map is conflict-free for every n, access group
+                   and distance
+scratchpad         slot banks, bit reversal, SECDED correction and detection,
+                   scrubbing, RAM wrappers against their macro models
+twiddle            table storage in B banks, constants, SECDED
+butterfly          every lane mode and the Montgomery multiplier against
+                   modular arithmetic, residue detection of injected flips
+param_gen          table and constant generation and the chain-end checks
+agen               the layer schedule against a slot model
+dma                bursts, packing at every width, unaligned buffers, bus
+                   errors and abort drain against an AXI4 memory model
+host               registers, rings, round robin, records
+checker            evaluation, shadows and compares against a polynomial
+                   model
+=================  ==========================================================
+
+Top-level tests
+---------------
+
+Each test ends with ``N passed, M failed`` and exits non-zero on any failure.
+Every record is checked against the model unless the test says otherwise.
+
+==========================  ====================================================
+test                        what it shows
+==========================  ====================================================
+model_selftest              the model matches the vector files (no engine)
+param_and_multiply          every vector case multiplies right
+roundtrip                   INTT(NTT(a)) = a, transforms in both orders, NTT
+                            loads in both orders
+target_multiply             targets 1 and 2 (multiply time), product right
+target_busy                 target 2 (butterfly busy ratio), transform right
+descriptor_errors           every descriptor, slot, domain, set, operand,
+                            permission and parameter error, and a multiply after
+widths                      every width from 12 to 32 at unaligned addresses,
+                            bytes beside each buffer untouched
+pointwise                   ADD, SUB, PMUL, PMAC with aliased and in-place slots,
+                            both parameter sets
+resident_ops                commands on slots left resident by earlier jobs
+bus_errors                  SLVERR and DECERR in a load, a store and a fetch
+reset_traffic               reset during a job, access right after reset
+rings                       four rings in round-robin order, interrupt, counts
+registers                   reset values, masks, partial writes, STOP
+backpressure                multiply under 50% stalls and entropy gaps
+random_jobs                 random valid jobs with at most one planted error
+flow_control                STOP holds jobs, two-entry completion ring
+ring_errors                 halt with a prefetched descriptor, DECERR in a store
+                            while another ring waits
+store_fault_retry           a bit flipped in store coefficient 128 on a retrying
+                            ring: X untouched by the failed attempt, no success
+                            record with a wrong product
+load_error_slot             a LOAD ended by SLVERR halfway invalidates its
+                            destination, so a later NTT of it gets SLOT (ring 3)
+prefetch_discard            a prefetched entry rewritten while its ring is
+                            disabled: the new entry runs once, the old never
+reset_idle                  STOP, STOPPED, reset, job right, accesses in the
+                            first cycle after each reset
+reset_busy                  resets with reads and with writes outstanding, then
+                            a job right, an access right after each
+record_write_error          SLVERR on a record write: FATAL, FATAL_RECORD0-3,
+                            RING_CONS past the job, nothing runs until
+                            CLEAR_FATAL, the job never runs again
+store_error_other_ring      SLVERR halfway through a store while ring 1 waits:
+                            PARTIAL as written, ring 1 product right next
+two_sets                    sets of different p and n on two rings, interleaved
+cpl_ring_full               a full completion ring holds the engine, each freed
+                            entry lets one record through, a retrying ring
+                            waits for two
+fetch_error                 SLVERR on a fetch: FETCH_SLVERR, halt and HALT
+                            interrupt without HALT_ON_ERROR, resumes on clear
+                            (ring 2)
+fault_campaign              target 3, see below
+fault_recovery              target 4, detections during compute, load and store
+fault_r1_resident           flip at the capture position of a resident result
+fault_r2_select             flip of one lane operand select
+fault_r7_store              flips on the store read path, no wrong byte stored
+fault_r10_twiddle_ecc       stored double error in a twiddle word
+fault_twiddle_mid_layer     the same, in the middle of a layer
+==========================  ====================================================
+
+The fault tests need the injection module and run from ``tb_fault_<build>.f``.
+The rest run from ``tb_<build>.f``.
+
+The flip in store_fault_retry is forced on ``u_bfly_array.out0_o`` for one
+cycle. The test counts cycles with ``u_seq.st_valid_o`` high from the start of
+the job, and flips lane ``128 mod B`` in store beat ``128 / B``.
+
+In reset_busy the memory latency is raised (reads 80 cycles, write responses
+400) so that transactions are outstanding at the reset, and a monitor of the
+manager port confirms it before the reset is applied.
+
+Targets
+-------
+
+=====================================  ==========================================  ================
+target                                 measurement                                 test
+=====================================  ==========================================  ================
+1: small multiply, operands resident   doorbell to last record beat, at most       target_multiply
+                                       2n + 1.5 n lg n + 100 cycles, n 256, 512
+2: large busy ratio                    lane-cycles over 4 x cycles from first      target_busy
+                                       lane activity to record, NTT at n 1024,
+                                       at least 95%
+2: large multiply                      doorbell to record, n 256, at most 996      target_multiply
+3: fault campaign                      at least 99% of result-changing flips       fault_campaign
+                                       reported, 2,000 jobs a build
+4: recovery                            next job start at most 200 cycles after     fault_recovery
+                                       the detection
+=====================================  ==========================================  ================
+
+Fault campaign
+--------------
+
+fault_campaign runs 2,000 jobs a build. Each job gets one single-bit flip on a
+random site, bit and cycle: lane pipeline registers, sequencer pipeline
+registers, checker registers, scratchpad and twiddle read data and steering
+nets. Ring 0 runs without retry and ring 1 with it. Each attempt's slots and
+stores are compared with the model, a flip counts as result-changing when
+they differ, and every missed flip is printed with its site, bit and cycle.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of both builds under
+Verilator with line, branch and user coverage, runs the tests listed in
+``COVERAGE_TESTS`` on ``SEED``, merges the results and prints the line and
+branch percentage of every RTL unit (the folders of ``rtl/``) and in total. A
+failing test still counts, because its coverage is written at the end of the
+run. The target fails when the model does not build, when a run writes no
+coverage, or when lines or branches are below ``COVERAGE_MIN`` (90%).
+
+One folder is excluded from the totals: ``rtl/macros``, the simulation models
+of the platform's SRAM macros, because the macros replace them in layout. Its
+figures are still printed.
+
+The cover points are two covergroups in the host tests, sampled on every
+record they read:
+
+* the record: error code (OK, SLOT, SLVERR, FAULT, FETCH_SLVERR), ring,
+  attempt and PARTIAL;
+* one bin for each host event a test reached: prefetch discarded, completion
+  ring full, retrying ring waiting for two entries, fatal record, fetch halt,
+  reset when stopped, reset with reads and with writes outstanding, store
+  error while a ring waits, two sets interleaved, failed load scrubbed, store
+  flip applied.
+
+Measured coverage
+-----------------
+
+Measured with seed 1 over the tests of ``COVERAGE_TESTS`` in both builds,
+merged:
+
+===========  ==================  ==================
+unit         lines               branches
+===========  ==================  ==================
+butterfly    197/200 98.5%       230/234 98.3%
+checker      691/701 98.6%       313/318 98.4%
+common       140/188 74.5%       81/133 60.9%
+dma          466/475 98.1%       421/426 98.8%
+regs         338/352 96.0%       104/108 96.3%
+scratchpad   306/315 97.1%       225/240 93.8%
+sequencer    1548/1562 99.1%     822/831 98.9%
+top          8/8 100%            2/2 100%
+twiddle      167/178 93.8%       46/54 85.2%
+total        3861/3979 97.0%     2244/2346 95.7%
+===========  ==================  ==================
+
+The shared leaves in ``rtl/common`` are below the requirement, the SECDED and
+residue leaves most of all, and we have not yet found out why. The cover points
+hit 24 of 25 bins. The missed bin is a retry attempt, because the engine does
+not retry the job of store_fault_retry.
+
+Not covered yet
+---------------
+
+* The fault tests are not in the coverage run, because the injection module
+  is not built into the coverage model. The checker and recovery paths are
+  therefore measured only by the error tests.
+* The cover points are sampled by the host tests alone. The records of the
+  other tests are checked but not sampled.
+* The engine's reset is never applied without the memory model's. The idle
+  reset relies on STATUS.STOPPED, so no transaction is outstanding when both
+  go down.
+* No test starts from a random register state, and the netlist has not been
+  simulated.
+* ``make test`` runs only the tests in ``TOP_TESTS_small`` and
+  ``TOP_TESTS_large``. The other tests run by name.
