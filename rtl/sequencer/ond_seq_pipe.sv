@@ -146,7 +146,6 @@ module ond_seq_pipe
   // Copy mismatch on the fields that are not compared downstream
   logic lane_store_mismatch;
   logic store_mismatch;
-  logic credit_mismatch;
   logic mismatch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,7 +155,7 @@ module ond_seq_pipe
       mismatch_q <= (fire != fire_check)
           || (fire && ((issue_i.last != issue_check_i.last)
           || (issue_i.to_store != issue_check_i.to_store)))
-          || lane_store_mismatch || store_mismatch || credit_mismatch;
+          || lane_store_mismatch || store_mismatch;
     end
   end
 
@@ -369,40 +368,17 @@ module ond_seq_pipe
   assign store_issue = fire && issue_i.to_store && !verify_pass_i;
   assign st_room_o   = (credit_q != '0) || verify_pass_i;
 
-  logic [CreditWidth-1:0] credit_d;
-  logic [CreditWidth-1:0] credit_check_n_q;  // copy, held inverted
-
-  always_comb begin
-    credit_d = credit_q;
-    if (credit_reset_i) begin
-      credit_d = CreditWidth'(StoreFifoDepth);
-    end else if (store_issue && !st_credit_i) begin
-      credit_d = credit_q - CreditWidth'(1);
-    end else if (st_credit_i && !store_issue) begin
-      credit_d = credit_q + CreditWidth'(1);
-    end
-  end
-
-  // A flipped credit count would stall the store for good or overrun the
-  // DMA's queue, so a second count runs beside it and the two are compared
-  // with the other copy checks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q         <= CreditWidth'(StoreFifoDepth);
-      credit_check_n_q <= ~CreditWidth'(StoreFifoDepth);
-    end else begin
-      credit_q <= credit_d;
-      if (credit_reset_i) begin
-        credit_check_n_q <= ~CreditWidth'(StoreFifoDepth);
-      end else if (store_issue && !st_credit_i) begin
-        credit_check_n_q <= ~(~credit_check_n_q - CreditWidth'(1));
-      end else if (st_credit_i && !store_issue) begin
-        credit_check_n_q <= ~(~credit_check_n_q + CreditWidth'(1));
-      end
+      credit_q <= CreditWidth'(StoreFifoDepth);
+    end else if (credit_reset_i) begin
+      credit_q <= CreditWidth'(StoreFifoDepth);
+    end else if (store_issue && !st_credit_i) begin
+      credit_q <= credit_q - CreditWidth'(1);
+    end else if (st_credit_i && !store_issue) begin
+      credit_q <= credit_q + CreditWidth'(1);
     end
   end
-
-  assign credit_mismatch = credit_q != ~credit_check_n_q;
 
   // ASSERTIONS
   `OND_ASSERT(PipeCreditBound, credit_q <= CreditWidth'(StoreFifoDepth))
