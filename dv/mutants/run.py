@@ -41,7 +41,7 @@ def run(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for item in ("rtl", "dv", "tools", "Makefile"):
+    for item in ("rtl", "dv", "sw", "formal", "tools", "Makefile"):
         source = ROOT / item
         if source.is_dir():
             shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
@@ -50,9 +50,13 @@ def run(row):
 
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
+    # A line that moved since the draw is found again by its text nearby
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    nearby = [i for i in range(max(0, index - 40), min(len(lines), index + 41))
+              if lines[i].strip() == row["old"]]
+    if not nearby:
         return "line gone"
+    index = min(nearby, key=lambda i: abs(i - (int(row["line"]) - 1)))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))

@@ -310,6 +310,8 @@ module tb_param_gen;
     clear_counts = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
+    check(!busy && !done && !const_wr_valid && !set_validate && !tw_wr.valid && !lane_ctrl.valid,
+          "no strobe or valid output in reset");
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
