@@ -145,16 +145,21 @@ Second review
      - A fault during a STORE leaves the destination partly written, and a
        retry that loads from it computes a consistent wrong product.
      - high
-     - Not fixed. The fix needs the store data staged in checked memory before
-       the first AW. Listed as a known issue.
-     - store_fault_retry
+     - In part. Store coefficients carry their residue into the DMA queue and
+       are checked as they leave it, and a job whose STORE has started is not
+       retried, so no retry computes from a half-written operand. The
+       destination is still partly written (PARTIAL set), which the requirement
+       forbids; staging the data in checked memory before the first AW would
+       close it. Listed as a known issue.
+     - store_fault_retry (fails on the untouched destination, listed)
    * - S2
      - Synthesis merges the duplicated counters and data paths, so the
        comparators fold away in silicon.
      - high
      - Check copies are held inverted in their registers, and synthesis keeps
        equal registers apart. The synthesis run reports every register's fate.
-     - make synth (register report); a netlist flip test is not yet written
+     - make synth (register report: no copy bit merged); a flip test on the
+       synthesized netlist is not written yet (listed)
    * - S3
      - A job that fails without a detector (SLVERR in a LOAD) leaves a half
        written slot marked valid.

@@ -69,8 +69,49 @@ are listed in `tools/README.rst`.
 
 ## Measured results
 
-See the table below; each figure names the make target that measured it.
+Cycle figures come from the top-level testbench with the memory model at a
+read latency of 10 cycles and no backpressure, measured from the doorbell
+write to the last beat of the job's completion record.
+
+| target | bound | small | large | make target (test) |
+|---|---|---|---|---|
+| full multiply, operands resident, n = 256 | 3,684 (small), 996 (large) | 3,674 | 980 | `make test` (target_multiply) |
+| full multiply, operands resident, n = 512 | 8,036 | 8,026 | | `make test` (target_multiply) |
+| butterflies busy in a forward NTT, n = 1,024 | 95% | | 98.3% | `make test` (target_busy) |
+| result-changing flips reported, 2,000 jobs | 99% | 100% (1,117 of 1,117) | 100% (1,053 of 1,053) | `make test` (fault_campaign) |
+| detection to next job start | 200 cycles | 131 | 131 | `make test` (fault_recovery) |
+
+Both builds reproduce the Python vectors (galois NTT and a schoolbook
+negacyclic product) for n of 256 and 512, and of 1,024 in the large build,
+on three primes each, one just under the build's modulus limit
+(`make test`, param_and_multiply). Line and branch coverage of the RTL over
+the top-level tests is reported by `make coverage`, the bounded ring proof by
+`make formal` and the planted faults by `make mutants`. Synthesis figures are
+in `doc/synthesis.rst` (`make synth`).
 
 ## Known issues
 
-See `dv/known_issues.txt` and the list below.
+- Timing: synthesis at 400 MHz on the ASAP7 slow corner does not close. The
+  worst paths are the first stage of the Montgomery multiplier in the fault
+  checker and in the large build's butterfly lanes, which its operand
+  registers fan out to. The figures are in `doc/synthesis.rst`.
+- Layout has been run unit by unit for the small build only (the full design
+  is over 40,000 cells). The butterfly array routes clean and meets timing; the
+  checker and twiddle store miss hold by a few picoseconds; the scratchpad
+  fails detailed routing at its register-file macro pins. No equivalence check
+  of a routed netlist has been run, and no gate-level simulation.
+- A fault during a STORE leaves its destination partly written. The record's
+  PARTIAL bit says so and the job is not retried, but the requirement of an
+  untouched destination is not met (test store_fault_retry).
+- In the fault campaign, a flip of the sequencer's store credit count hangs
+  its job, which only a reset recovers; two late flips leave PARTIAL clear
+  after 1,020 bytes were written, and a flip after a job's last store group
+  is charged to the next job.
+- Single ECC errors are corrected and counted but not written back, so two
+  upsets in one long-lived word become a double error.
+- The ring proof is bounded (depth 24) at two rings and small index widths;
+  the unbounded run did not finish.
+- The check copies survive synthesis because the synthesis script keeps
+  equal registers apart; no test yet flips a copy in the synthesized netlist.
+- Test runs that fail today are listed, with their reasons, in
+  `dv/known_issues.txt`.
