@@ -134,7 +134,7 @@ coverage:
 	done
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*/runs/*.dat
 	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
-	$(PYTHON) dv/scripts/coverage.py --minimum $(COVERAGE_MIN) \
+	$(PYTHON) dv/scripts/coverage_report.py --minimum $(COVERAGE_MIN) \
 	  $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 
 # SYNTHESIS
