@@ -90,27 +90,26 @@ Results
 The slack is from the synthesis timing report, which takes the clock as ideal,
 estimates wire load from fan-out and leaves the buffering of high fan-out nets to
 layout. Synthesis also gives an estimate of the whole design after placement, clock
-tree and buffering. That estimate meets the clock with 10 ps to spare in the small
-build and 43 ps in the large build. Note that the report slacks move by up to about
-100 ps from one run to the next after small RTL changes, because synthesis sizes each
-path only as far as its own estimate requires. Areas are in square micrometres and
-include the macros. A unit's worst path is the worst path that ends in it, so it may
-start in another unit.
+tree and buffering. That estimate meets the clock with 15 ps to spare in the small
+build and 40 ps in the large build. The report slacks move by up to about 100 ps
+from one run to the next after small RTL changes. Areas are in square micrometres
+and include the macros. A unit's worst path is the worst path that ends in it, so it
+may start in another unit.
 
 Small build, measured by ``make synth``:
 
 ================  ======  ========  ==========  ==========================================================
 unit              cells   area      slack (ps)  worst path
 ================  ======  ========  ==========  ==========================================================
-``u_host``        11,395   1,765.8       −35.4  ``u_seq/u_ctrl/prep_index_q`` to ``u_regs/ecc_count_q``
-``u_dma``         14,059   2,082.9       +72.9  burst address increment, ``u_burst/beat_addr_q``
-``u_seq``         12,784   2,290.2      +264.8  ``u_ctrl/prep_index_q`` to ``u_agen_check/mask_q``
-``u_param_gen``    8,376   1,314.5        −1.3  ``p_q`` to ``imm_w_q``
-``u_scratchpad``   8,628   7,798.0      +146.9  ``rd_select_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``      2,850   7,191.0      +475.7  macro row select to ``decoded_3_q``
-``u_bfly_array``   8,019   1,186.8       −25.7  ``u_mont_mul/mp_q`` to ``u_mont_mul/u_q``
-``u_checker``     30,058   4,843.8       −67.9  ``u_seq/u_ctrl/job_state_q`` to ``u_shadow/u_mul/mp_parts_q``
-whole design      96,235  28,479.6       −67.9  as ``u_checker``
+``u_host``        11,070   1,724.4      −149.3  ``u_seq/u_ctrl/prep_index_q`` to ``u_regs/ecc_count_q``
+``u_dma``         14,880   2,208.9       −76.4  burst address increment, ``u_burst/beat_addr_q``
+``u_seq``         12,864   2,302.1      +145.5  ``u_ctrl/prep_index_q`` to ``u_agen_check/mask_q``
+``u_param_gen``    8,221   1,329.0       +99.5  lane output to ``chain_end_q``
+``u_scratchpad``   8,886   7,838.3      +211.4  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``      2,881   7,187.9      +190.6  macro read data to ``decoded_3_q``
+``u_bfly_array``   8,585   1,292.7        +7.8  ``u_mont_mul/m_copy_q`` to ``u_mont_mul/mp_parts_q``
+``u_checker``     32,024   5,100.6      −181.5  ``u_shadow/mul_b_q`` to ``u_shadow/u_mul/ab_parts_q``
+whole design      99,467  28,989.0      −181.5  as ``u_checker``
 ================  ======  ========  ==========  ==========================================================
 
 Large build, measured by ``make synth``:
@@ -118,76 +117,45 @@ Large build, measured by ``make synth``:
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         11,325   1,764.1       +12.3  ``u_seq/u_ctrl/prep_index_q`` to ``u_regs/ecc_count_q``
-``u_dma``          38,119   5,514.7       +90.4  burst address increment, ``u_burst/beat_addr_q``
-``u_seq``          22,911   4,379.9      +128.4  ``u_ctrl/prep_index_q`` to ``u_agen/mask_q``
-``u_param_gen``     9,949   1,580.1       +32.3  ``segment_q`` to ``chain_end_q``
-``u_scratchpad``   44,785  23,824.8       −26.0  ``rd_select_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       5,688  14,322.3      +342.6  macro read data to ``decoded_3_q``
-``u_bfly_array``   41,736   6,280.7      −191.6  ``u_seq/u_pipe/lane_p_inv_neg_q`` to ``u_mont_mul/m_parts_q``
-``u_checker``      96,740  15,775.0      −546.3  ``u_seq/u_ctrl/job_state_q`` to Horner ``u_mul/mp_parts_q``
-whole design      271,388  73,453.3      −546.3  as ``u_checker``
+``u_host``         11,121   1,722.6       −95.7  ``u_ring_mgr/pf_ring_q`` to ``u_ring_mgr/pf_addr_q``
+``u_dma``          41,979   6,079.0       +13.5  burst address increment, ``u_burst_copy/beat_addr_q``
+``u_seq``          22,987   4,389.6       −15.1  ``u_ctrl/prep_index_q`` to ``u_agen_check/mask_q``
+``u_param_gen``     9,826   1,598.8       +53.5  ``segment_q`` to ``chain_end_q``
+``u_scratchpad``   45,274  23,894.2       +70.6  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       5,639  14,319.0      +250.4  macro read data to ``decoded_3_q``
+``u_bfly_array``   45,312   6,876.9       −90.6  ``u_lane/mul_a_q`` to ``u_mont_mul/ab_parts_q``
+``u_checker``     102,056  16,432.7      −137.3  ``u_shadow/mul_b_q`` to ``u_shadow/u_mul/ab_parts_q``
+whole design      284,267  75,319.9      −137.3  as ``u_checker``
 ================  =======  ========  ==========  ==========================================================
 
 Failing paths
 -------------
 
-These paths fail in the synthesis timing report. Each must be fixed in the RTL, and
-none is covered by a timing exception.
+These paths fail in the synthesis timing report. None is covered by a timing
+exception. Two rounds of RTL fixes have been made (job constants registered at the
+checker and per lane, per-product copies and a split final add in the Montgomery
+multiplier, a one-hot slot select in the scratchpad, registered steps in the
+parameter generator), and these remain:
 
-* Job constants into the checker (large −546.3 ps, small −67.9 ps). In the accept
-  cycle ``u_seq/u_ctrl`` picks the parameter set from the incoming descriptor
-  (``job_accept``, decoded from ``job_state_q``), selects p and −p\ :sup:`−1` from
-  the twiddle store's constants (``chk_const``), and sends them without a register
-  to the p inputs of every Montgomery multiplier of the checker (``mp_parts_q``,
-  ``m_parts_q`` and ``product_q``). ``chk_const`` should be registered, in the
-  sequencer or at the checker's inputs, and the checker should start its first
-  product a cycle after the accept.
-* Job constants into the butterfly lanes (large −191.6 ps). ``lane_p_q`` and
-  ``lane_p_inv_neg_q`` in ``u_seq/u_pipe`` drive the constant inputs of every adder
-  and multiplier of all four lanes across the unit boundary. Each lane should hold its
-  own copy, loaded when the sequencer loads ``lane_p_q``. The latest path of the
-  large build's layout estimate is of this kind (``lane_p_q`` to the lane output
-  ``out0_q``).
-* Montgomery multiplier stage 7 (small −25.7 ps, and the latest path of the small
-  build's layout estimate). ``u_q`` takes the sum of T and M·p over the full 2W bits.
-  The low W bits of T + M·p are zero by construction, so the carry into the upper
-  half is (T mod R ≠ 0), and stage 7 needs only the upper W + 1 bits. The low-half
-  check keeps its own register. On earlier RTL ``combine()`` in stage 6 also failed
-  (−131 ps into ``mp_q``, large), because it adds three 2W-bit terms. Stage 6 can add
-  the two cross products alone and leave the final sum to stage 7, whose carry in is
-  then (T mod R ≠ 0) plus the carry out of the low W bits of M·p. The latency must
-  stay at eight, because the read-to-commit latency (``IssueToCommit``) is already at
-  its budget of 15 cycles.
-* Checker operand fan-out (small): ``u_shadow/alu_op_q`` to ``shadow_q`` (−66.4 ps),
-  the Horner ``sum_q`` to the first partial products of its multiplier (−59.5 ps),
-  ``u_shadow/alu_a_q`` to the same (−53.1 ps), and the group FIFO ``read_ptr_q``
-  through the head selection and ``add_mod`` into ``sum_q`` (−42.6 ps). Each operand
-  register drives the 16 × 16 partial products and the modular adders together. The
-  multipliers should get operand registers of their own, the FIFO should present
-  its head from a register, and ``alu_result`` should be registered before
-  ``shadow_q`` is written. A shadow operation comes once per command, so the added
-  cycle costs little.
-* Result ECC count into the host (small −35.4 ps). The count that ``u_seq`` sends
-  with a job result (``result_ecc_i`` at ``u_host``) comes out of about twenty levels
-  of logic behind ``u_ctrl/prep_index_q``, and ``u_host/u_regs`` adds it to
-  ``ecc_count_q`` in the same cycle. It should leave ``u_seq`` from a register.
-* Scratchpad read select (large −26.0 ps, and −113.6 ps on earlier RTL). The slot
-  field of ``rd_select_2_q`` is compared against every slot number, and the result
-  steers the slot multiplexer of every bank (127 loads), ahead of the SECDED decode
-  and then the residue generation in the same cycle. Stage 2 should register the
-  slot select as one-hot, one copy per bank. The data itself arrives from the macros
-  with 279 ps or more to spare.
-* Parameter generator (small −1.3 ps). ``imm_w_q`` receives p − ψ\ :sub:`last` and
-  its residue, both computed in the same cycle. The difference is constant during
-  generation and can be registered a cycle ahead. On earlier RTL ``product_check_q`` also
-  failed (−71.6 ps, large), because it shifts p by ``step_q`` with a barrel shifter.
-  A register that shifts p by one each step removes the shifter.
-
-The ring manager's descriptor address (``pf_ring_q`` to ``pf_addr_q``, the selected
-ring base plus the wrapped index in one cycle) failed by 51.7 ps in the large build
-on earlier RTL and passes now by a small margin. Splitting the add over two states
-of the prefetch machine would remove it from the list.
+* Multiplier operands (checker −181.5 ps small and −137.3 ps large, butterfly
+  −90.6 ps large). An operand register outside the multiplier (``mul_b_q`` of the
+  shadow unit, ``factor_q`` of a Horner lane, ``mul_a_q`` of a lane) drives every
+  16 × 16 partial product of the first stage. The fix is a copy of each operand per
+  group of partial products at the multiplier's input, with the stages behind it
+  merged so that the latency stays at eight; a trial of it gave about −70 ps
+  (checker) and −52 ps (butterfly) in the large build.
+* Result ECC count into the host (small −149.3 ps). The count that ``u_seq`` sends
+  with a job result comes out of many levels of logic behind ``u_ctrl/prep_index_q``,
+  and ``u_host/u_regs`` adds it to ``ecc_count_q`` in the same cycle. It should leave
+  ``u_seq`` from a register.
+* Descriptor address in the ring manager (large −95.7 ps): the selected ring base
+  plus the wrapped index in one cycle. Splitting the add over two states of the
+  prefetch machine removes it.
+* DMA burst address (small −76.4 ps): the 64-bit beat address increment in one
+  stage. The upper 52 bits change only at a 4 KB page and can take a registered
+  carry.
+* Sequencer pass setup (large −15.1 ps): ``prep_index_q`` to the check copy's
+  ``mask_q``.
 
 Layout
 ------
