@@ -82,6 +82,7 @@ def run(row):
 def main():
     enabled = listed("enabled.txt")
     waived = listed("waived.txt")
+    known = listed("known.txt")
     with (HERE / "table.tsv").open() as handle:
         lines = [line for line in handle if not line.startswith("#")]
         rows = [row for row in csv.DictReader(lines, delimiter="\t") if row["unit"] in enabled]
@@ -92,6 +93,8 @@ def main():
     for row, verdict in zip(rows, verdicts):
         if verdict == "survived" and row["id"] in waived:
             verdict = "survived, waived: " + waived[row["id"]]
+        elif verdict == "survived" and row["id"] in known:
+            verdict = "survived, a listed known issue: " + known[row["id"]]
         elif verdict in ("survived", "time-out", "build error", "line gone"):
             survivors += 1
         print(f"{row['id']} {row['unit']:10s} {row['test']:24s} {verdict}", flush=True)
