@@ -113,5 +113,8 @@ in `doc/synthesis.rst` (`make synth`).
   the unbounded run did not finish.
 - The check copies survive synthesis because the synthesis script keeps
   equal registers apart; no test yet flips a copy in the synthesized netlist.
+- Of the 30 planted faults (`make mutants`, table in `dv/mutants/table.tsv`),
+  26 are caught, two survivors are waived as equivalent and two (M16, M26)
+  survive without a test that kills them; `dv/mutants/known.txt` gives why.
 - Test runs that fail today are listed, with their reasons, in
   `dv/known_issues.txt`.
