@@ -217,35 +217,63 @@ record they read:
 Measured coverage
 -----------------
 
-Measured with seed 1 over the tests of ``COVERAGE_TESTS`` in both builds,
-merged:
+Measured by ``make coverage`` with seed 1 over the tests of ``COVERAGE_TESTS``
+in both builds, merged:
 
 ===========  ==================  ==================
 unit         lines               branches
 ===========  ==================  ==================
-butterfly    197/200 98.5%       230/234 98.3%
+butterfly    203/206 98.5%       236/240 98.3%
 checker      691/701 98.6%       313/318 98.4%
-common       140/188 74.5%       81/133 60.9%
+common       106/154 68.8%       47/99 47.5%
 dma          466/475 98.1%       421/426 98.8%
 regs         338/352 96.0%       104/108 96.3%
-scratchpad   306/315 97.1%       225/240 93.8%
-sequencer    1548/1562 99.1%     822/831 98.9%
-top          8/8 100%            2/2 100%
+scratchpad   216/228 94.7%       108/115 93.9%
+sequencer    1447/1465 98.8%     468/473 98.9%
+top          16/16 100%          8/8 100%
 twiddle      167/178 93.8%       46/54 85.2%
-total        3861/3979 97.0%     2244/2346 95.7%
+total        3650/3775 96.7%     1751/1841 95.1%
 ===========  ==================  ==================
 
-The shared leaves in ``rtl/common`` are below the requirement, the SECDED and
-residue leaves most of all, and we have not yet found out why. The cover points
-hit 24 of 25 bins. The missed bin is a retry attempt, because the engine does
-not retry the job of store_fault_retry.
+The totals meet the requirement of 90%. The shared leaves in ``rtl/common`` are
+below it, the SECDED and residue leaves most of all, and we have not yet found
+out why the tool counts so few of their lines. The twiddle store's branches are
+at 85%. The cover points hit 24 of 25 bins. The missed bin is a retry attempt,
+because the engine does not retry the job of store_fault_retry.
+
+Fault campaign results
+----------------------
+
+Measured by ``make test`` (fault_campaign), seed 1:
+
+=====  ======================  ========  ======  ============
+build  result-changing flips   reported  missed  share
+=====  ======================  ========  ======  ============
+small  1,117                   1,117     0       100%
+large  1,053                   1,053     0       100%
+=====  ======================  ========  ======  ============
+
+The test still fails on other invariants and is listed in
+``dv/known_issues.txt``: a flip of the sequencer's store credit count hangs
+its job in both builds, and in the large build two late flips leave PARTIAL
+clear after 1,020 bytes were written and one flip after the last store group
+is charged to the next job. Recovery (fault_recovery) takes at most 131
+cycles from the detection to the next job's start in both builds.
+
+Planted faults
+--------------
+
+``make mutants`` applies each of the 30 rows of ``dv/mutants/table.tsv`` to a
+copy of the tree and runs the test named in the row. Twenty-six are caught.
+M13 and M18 survive and are waived as equivalent in ``dv/mutants/waived.txt``.
+M16 and M26 survive without a test that kills them and are listed in
+``dv/mutants/known.txt``.
 
 Not covered yet
 ---------------
 
-* The fault tests are not in the coverage run, because the injection module
-  is not built into the coverage model. The checker and recovery paths are
-  therefore measured only by the error tests.
+* The fault tests are not in ``COVERAGE_TESTS``, so the checker and recovery
+  paths are measured only by the error tests.
 * The cover points are sampled by the host tests alone. The records of the
   other tests are checked but not sampled.
 * The engine's reset is never applied without the memory model's. The idle
@@ -253,5 +281,3 @@ Not covered yet
   go down.
 * No test starts from a random register state, and the netlist has not been
   simulated.
-* ``make test`` runs only the tests in ``TOP_TESTS_small`` and
-  ``TOP_TESTS_large``. The other tests run by name.

@@ -95,8 +95,8 @@ in `doc/synthesis.rst` (`make synth`).
   worst paths are the first stage of the Montgomery multiplier in the fault
   checker and in the large build's butterfly lanes, which its operand
   registers fan out to. The figures are in `doc/synthesis.rst`.
-- Layout has been run unit by unit for the small build only (the full design
-  is over 40,000 cells). The butterfly array routes clean and meets timing; the
+- Layout has been run unit by unit for the small build only, on an earlier
+  version of the RTL (the full design is over 40,000 cells). The butterfly array routes clean and meets timing; the
   checker and twiddle store miss hold by a few picoseconds; the scratchpad
   fails detailed routing at its register-file macro pins. No equivalence check
   of a routed netlist has been run, and no gate-level simulation.
