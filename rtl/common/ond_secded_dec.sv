@@ -14,26 +14,13 @@ module ond_secded_dec #(
   localparam int unsigned CheckBits = CodeWidth - DataWidth - 1;
   localparam int unsigned LastPosition = DataWidth + CheckBits;
 
-  function automatic int unsigned data_position(int unsigned index);
-    int unsigned position;
-    int unsigned count;
-    position = 2;
-    count = 0;
-    while (count <= index) begin
-      position++;
-      if ((position & (position - 1)) != 0) begin
-        count++;
-      end
-    end
-    return position;
-  endfunction
 
   function automatic logic [CheckBits-1:0][DataWidth-1:0] check_masks();
     logic [CheckBits-1:0][DataWidth-1:0] masks;
     masks = '0;
     for (int unsigned index = 0; index < DataWidth; index++) begin
       for (int unsigned check = 0; check < CheckBits; check++) begin
-        masks[check][index] = ((data_position(index) >> check) & 1) != 0;
+        masks[check][index] = ((ond_pkg::secded_position(index) >> check) & 1) != 0;
       end
     end
     return masks;
@@ -42,7 +29,7 @@ module ond_secded_dec #(
   function automatic logic [DataWidth-1:0][CheckBits-1:0] positions();
     logic [DataWidth-1:0][CheckBits-1:0] table_q;
     for (int unsigned index = 0; index < DataWidth; index++) begin
-      table_q[index] = CheckBits'(data_position(index));
+      table_q[index] = CheckBits'(ond_pkg::secded_position(index));
     end
     return table_q;
   endfunction

@@ -11,27 +11,13 @@ module ond_secded_enc #(
 
   localparam int unsigned CheckBits = CodeWidth - DataWidth - 1;
 
-  // Hamming position of data bit index, skipping the powers of two
-  function automatic int unsigned data_position(int unsigned index);
-    int unsigned position;
-    int unsigned count;
-    position = 2;
-    count = 0;
-    while (count <= index) begin
-      position++;
-      if ((position & (position - 1)) != 0) begin
-        count++;
-      end
-    end
-    return position;
-  endfunction
 
   function automatic logic [CheckBits-1:0][DataWidth-1:0] check_masks();
     logic [CheckBits-1:0][DataWidth-1:0] masks;
     masks = '0;
     for (int unsigned index = 0; index < DataWidth; index++) begin
       for (int unsigned check = 0; check < CheckBits; check++) begin
-        masks[check][index] = ((data_position(index) >> check) & 1) != 0;
+        masks[check][index] = ((ond_pkg::secded_position(index) >> check) & 1) != 0;
       end
     end
     return masks;

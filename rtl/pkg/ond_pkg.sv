@@ -38,6 +38,21 @@ package ond_pkg;
     return check_bits + 1;
   endfunction
 
+  // Hamming position of data bit index, skipping the powers of two
+  function automatic int unsigned secded_position(int unsigned index);
+    int unsigned position;
+    int unsigned count;
+    position = 2;
+    count = 0;
+    while (count <= index) begin
+      position++;
+      if ((position & (position - 1)) != 0) begin
+        count++;
+      end
+    end
+    return position;
+  endfunction
+
   localparam int unsigned EccWidth = ecc_width(CoefWidth);
   localparam int unsigned SlotWordWidth = CoefWidth + EccWidth;
 
