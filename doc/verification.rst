@@ -225,14 +225,14 @@ unit         lines               branches
 ===========  ==================  ==================
 butterfly    203/206 98.5%       236/240 98.3%
 checker      691/701 98.6%       313/318 98.4%
-common       106/154 68.8%       47/99 47.5%
+common       106/134 79.1%       47/77 61.0%
 dma          466/475 98.1%       421/426 98.8%
 regs         338/352 96.0%       104/108 96.3%
 scratchpad   216/228 94.7%       108/115 93.9%
 sequencer    1447/1465 98.8%     468/473 98.9%
 top          16/16 100%          8/8 100%
 twiddle      167/178 93.8%       46/54 85.2%
-total        3650/3775 96.7%     1751/1841 95.1%
+total        3650/3755 97.2%     1751/1819 96.3%
 ===========  ==================  ==================
 
 The totals meet the requirement of 90%. The shared leaves in ``rtl/common`` are
