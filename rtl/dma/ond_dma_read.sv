@@ -61,14 +61,10 @@ module ond_dma_read
   localparam int unsigned LogBeatBytes = $clog2(AxiStrbWidth);
   localparam int unsigned GroupCountWidth = PosWidth + 1;
   localparam int unsigned FillWidth = $clog2(2 * AxiDataWidth + 1);
-  localparam int unsigned MaxOutstanding = 4;
-  localparam int unsigned QueueCountWidth = $clog2(MaxOutstanding + 1);
+  localparam int unsigned QueueCountWidth = $clog2(AxiMaxOutstanding + 1);
   localparam int unsigned DescBeats = DescriptorBytes / AxiStrbWidth;
   localparam int unsigned LoadFifoDepth = 2;
 
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] BurstIncr = 2'b01;
-  localparam logic [3:0] CacheModifiable = 4'b0011;
 
   typedef logic [GroupCountWidth-1:0] group_count_t;
   typedef logic [QueueCountWidth-1:0] queue_count_t;
@@ -171,8 +167,8 @@ module ond_dma_read
   assign m_axi_araddr_o  = ar_addr_q;
   assign m_axi_arlen_o   = ar_len_q;
   assign m_axi_arsize_o  = 3'(LogBeatBytes);
-  assign m_axi_arburst_o = BurstIncr;
-  assign m_axi_arcache_o = CacheModifiable;
+  assign m_axi_arburst_o = AxiBurstIncr;
+  assign m_axi_arcache_o = AxiCacheModifiable;
   assign m_axi_arprot_o  = 3'b000;
   assign m_axi_arvalid_o = ar_valid_q;
 
@@ -184,7 +180,7 @@ module ond_dma_read
 
   ond_fifo #(
       .Width(1),
-      .Depth(MaxOutstanding)
+      .Depth(AxiMaxOutstanding)
   ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -237,7 +233,7 @@ module ond_dma_read
   assign m_axi_rready_o = active_i && !queue_empty && (!r_head_load || !running_i || unpack_room);
   assign r_fire = m_axi_rvalid_i && m_axi_rready_o;
   assign queue_pop = r_fire && m_axi_rlast_i;
-  assign unpack_push = r_fire && r_head_load && running_i && (m_axi_rresp_i == RespOkay);
+  assign unpack_push = r_fire && r_head_load && running_i && (m_axi_rresp_i == AxiRespOkay);
 
   ond_dma_unpack #(
       .Invert(1'b0)
@@ -308,7 +304,7 @@ module ond_dma_read
   assign ld_fire = ld_valid_o && ld_ready_i;
 
   // TRANSFER EVENTS
-  assign error_beat_o = r_fire && r_head_load && running_i && (m_axi_rresp_i != RespOkay);
+  assign error_beat_o = r_fire && r_head_load && running_i && (m_axi_rresp_i != AxiRespOkay);
   assign error_resp_o = m_axi_rresp_i;
   assign range_stop_o = running_i && !load_fifo_empty && load_fifo_head.out_of_range;
   assign mismatch_stop_o = running_i
@@ -330,7 +326,7 @@ module ond_dma_read
       desc_rsp_valid_q <= 1'b0;
       desc_rsp_data_q  <= '0;
       desc_rsp_last_q  <= 1'b0;
-      desc_rsp_resp_q  <= RespOkay;
+      desc_rsp_resp_q  <= AxiRespOkay;
     end else begin
       desc_rsp_valid_q <= r_fire && !r_head_load;
       if (r_fire && !r_head_load) begin

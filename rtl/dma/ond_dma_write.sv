@@ -67,15 +67,10 @@ module ond_dma_write
 
   localparam int unsigned GroupCountWidth = PosWidth + 1;
   localparam int unsigned FillWidth = $clog2(AxiDataWidth + NumLanes * RawWidth + 1);
-  localparam int unsigned MaxOutstanding = 4;
-  localparam int unsigned QueueCountWidth = $clog2(MaxOutstanding + 1);
+  localparam int unsigned QueueCountWidth = $clog2(AxiMaxOutstanding + 1);
   localparam int unsigned RecordBeats = RecordBytes / AxiStrbWidth;
   localparam int unsigned BeatFifoDepth = 2;
 
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespDecErr = 2'b11;
-  localparam logic [1:0] BurstIncr = 2'b01;
-  localparam logic [3:0] CacheModifiable = 4'b0011;
 
   typedef logic [BeatCountWidth-1:0] beat_count_t;
   typedef logic [GroupCountWidth-1:0] group_count_t;
@@ -120,7 +115,7 @@ module ond_dma_write
   assign rec_req_ready_o = active_i && !aw_valid_q && !response_queue_full && !rec_busy_q;
   assign rec_take = rec_req_valid_i && rec_req_ready_o;
   assign burst_take_o = running_i && burst_valid_i && !aw_valid_q && !rec_req_valid_i
-      && (response_queue_count < queue_count_t'(MaxOutstanding - 1));
+      && (response_queue_count < queue_count_t'(AxiMaxOutstanding - 1));
   assign aw_fire = aw_valid_q && m_axi_awready_i;
   assign aw_mismatch = (aw_addr_q != ~aw_addr_copy_q) || (aw_len_q != ~aw_len_copy_q);
 
@@ -163,8 +158,8 @@ module ond_dma_write
   assign m_axi_awaddr_o  = aw_addr_q;
   assign m_axi_awlen_o   = aw_len_q;
   assign m_axi_awsize_o  = 3'(LogBeatBytes);
-  assign m_axi_awburst_o = BurstIncr;
-  assign m_axi_awcache_o = CacheModifiable;
+  assign m_axi_awburst_o = AxiBurstIncr;
+  assign m_axi_awcache_o = AxiCacheModifiable;
   assign m_axi_awprot_o  = 3'b000;
   assign m_axi_awvalid_o = aw_valid_q;
 
@@ -183,7 +178,7 @@ module ond_dma_write
 
   ond_fifo #(
       .Width($bits(write_burst_t)),
-      .Depth(MaxOutstanding)
+      .Depth(AxiMaxOutstanding)
   ) u_write_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -202,7 +197,7 @@ module ond_dma_write
 
   ond_fifo #(
       .Width(1),
-      .Depth(MaxOutstanding)
+      .Depth(AxiMaxOutstanding)
   ) u_response_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -447,7 +442,7 @@ module ond_dma_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_done_q      <= 1'b0;
-      rec_done_resp_q <= RespOkay;
+      rec_done_resp_q <= AxiRespOkay;
     end else begin
       rec_done_q <= b_fire && (response_queue_head == BurstRecord);
       if (b_fire && (response_queue_head == BurstRecord)) begin
@@ -469,7 +464,7 @@ module ond_dma_write
   beat_count_t  beats_sent_q;
 
   assign store_b_error = b_fire && (response_queue_head == BurstStore)
-      && (m_axi_bresp_i != RespOkay);
+      && (m_axi_bresp_i != AxiRespOkay);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -503,7 +498,7 @@ module ond_dma_write
         w_suppress_q <= 1'b1;
         if (!error_q) begin
           error_q        <= 1'b1;
-          error_status_q <= (m_axi_bresp_i == RespDecErr) ? XferDecErr : XferSlvErr;
+          error_status_q <= (m_axi_bresp_i == AxiRespDecErr) ? XferDecErr : XferSlvErr;
         end
       end
       if (store_beat_sent) begin

@@ -69,6 +69,12 @@ package ond_pkg;
   localparam int unsigned LiteAddrWidth = 12;
   localparam int unsigned LiteDataWidth = 32;
   localparam int unsigned EntropyWidth = 32;
+  localparam int unsigned AxiMaxOutstanding = 4;  // reads, and writes, in flight
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCacheModifiable = 4'b0011;
   localparam int unsigned DescriptorBytes = 128;
   localparam int unsigned RecordBytes = 16;
 

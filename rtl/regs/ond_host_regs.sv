@@ -94,7 +94,6 @@ module ond_host_regs
     4'd0, 8'(AxiDataWidth / 8), 4'(NumSlots), 8'(CoefWidth), 4'(MaxLogN), 4'(NumLanes)
   };
   localparam logic [9:0] MaskReset = 10'h3FF;
-  localparam logic [1:0] RespOkay = 2'b00;
 
   typedef logic [LiteDataWidth-1:0] word_t;
 
@@ -138,9 +137,9 @@ module ond_host_regs
   assign s_axil_wready_o = active_q && !w_held_q && !bvalid_q;
   assign s_axil_arready_o = active_q && !rvalid_q;
   assign s_axil_bvalid_o = bvalid_q;
-  assign s_axil_bresp_o = RespOkay;
+  assign s_axil_bresp_o = AxiRespOkay;
   assign s_axil_rvalid_o = rvalid_q;
-  assign s_axil_rresp_o = RespOkay;
+  assign s_axil_rresp_o = AxiRespOkay;
   assign s_axil_rdata_o = rdata_q;
 
   assign write_en = aw_held_q && w_held_q;

@@ -221,7 +221,7 @@ module ond_ring_mgr
     result_entry.last = !retry_now;
 
     fetch_error_entry = '0;
-    fetch_error_entry.record.error = (pf_resp_q == 2'b11) ? ErrFetchDecErr : ErrFetchSlvErr;
+    fetch_error_entry.record.error = (pf_resp_q == AxiRespDecErr) ? ErrFetchDecErr : ErrFetchSlvErr;
     fetch_error_entry.record.ring = 2'(pf_ring_q);
     fetch_error_entry.record.index = 16'(pf_index_q);
     fetch_error_entry.record.tag = pf_data_q[0][15:0];
@@ -233,7 +233,7 @@ module ond_ring_mgr
   assign rec_load = (rec_issue_ptr_q != rec_push_ptr_q) && (!rec_out_valid_q || rec_req_ready_i);
   assign rec_done_entry = rec_buf_q[rec_done_ptr_q[RecPtrWidth-2:0]];
 
-  assign fatal_set = rec_done_i && (rec_done_resp_i inside {2'b10, 2'b11});
+  assign fatal_set = rec_done_i && (rec_done_resp_i inside {AxiRespSlvErr, AxiRespDecErr});
 
   always_comb begin
     halt_set = '0;
