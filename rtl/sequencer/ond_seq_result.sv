@@ -83,16 +83,16 @@ module ond_seq_result
         if (store_started_i) begin
           store_started_q <= 1'b1;
         end
-      end
-      if (!accept_i && active_i) begin
-        ecc_slots_q <= ecc_slots_q | sp_ecc_slots_i;
-        ecc_sets_q  <= ecc_sets_q | tw_ecc_sets_i;
-        corrected_q <= corrected_sum[CountWidth] ? '1 : corrected_sum[CountWidth-1:0];
-        cycles_q    <= cycles_q + 32'd1;
-        if (error_event_i) begin
-          error_q    <= event_error_i;
-          detector_q <= event_detector_i;
-          index_q    <= event_index_i;
+        if (active_i) begin
+          ecc_slots_q <= ecc_slots_q | sp_ecc_slots_i;
+          ecc_sets_q  <= ecc_sets_q | tw_ecc_sets_i;
+          corrected_q <= corrected_sum[CountWidth] ? '1 : corrected_sum[CountWidth-1:0];
+          cycles_q    <= cycles_q + 32'd1;
+          if (error_event_i) begin
+            error_q    <= event_error_i;
+            detector_q <= event_detector_i;
+            index_q    <= event_index_i;
+          end
         end
       end
     end
