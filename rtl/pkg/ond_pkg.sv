@@ -137,32 +137,32 @@ package ond_pkg;
 
   // One command: 16 bytes, word 0 in the low bits
   typedef struct packed {
-    addr_t      addr;         // words 2 and 3
-    logic [31:0] reserved_w1; // word 1
-    logic [2:0] reserved_c;   // 31:29
-    logic       set;          // 28, PARAM target set
-    logic [1:0] reserved_b;   // 27:26
-    order_e     order;        // 25
-    domain_e    domain;       // 24
-    logic [1:0] reserved_a;   // 23:22
-    logic [5:0] width;        // 21:16, bits per coefficient, 12 to 32
-    logic       reserved_9;   // 15
-    slot_id_t   src_b;        // 14:12
-    logic       reserved_8;   // 11
-    slot_id_t   src_a;        // 10:8
-    logic       reserved_7;   // 7
-    slot_id_t   dst;          // 6:4
-    opcode_e    opcode;       // 3:0
+    addr_t       addr;         // words 2 and 3
+    logic [31:0] reserved_w1;  // word 1
+    logic [2:0]  reserved_c;   // 31:29
+    logic        set;          // 28, PARAM target set
+    logic [1:0]  reserved_b;   // 27:26
+    order_e      order;        // 25
+    domain_e     domain;       // 24
+    logic [1:0]  reserved_a;   // 23:22
+    logic [5:0]  width;        // 21:16, bits per coefficient, 12 to 32
+    logic        reserved_9;   // 15
+    slot_id_t    src_b;        // 14:12
+    logic        reserved_8;   // 11
+    slot_id_t    src_a;        // 10:8
+    logic        reserved_7;   // 7
+    slot_id_t    dst;          // 6:4
+    opcode_e     opcode;       // 3:0
   } command_t;
 
   // Job header: 16 bytes at the start of a descriptor
   typedef struct packed {
-    logic [95:0] reserved_w1; // words 1 to 3
-    logic [10:0] reserved_b;  // 31:21
-    logic        set;         // 20, parameter set of the job
-    logic        reserved_a;  // 19
-    logic [2:0]  count;       // 18:16, commands, 1 to 7
-    logic [15:0] tag;         // 15:0
+    logic [95:0] reserved_w1;  // words 1 to 3
+    logic [10:0] reserved_b;   // 31:21
+    logic        set;          // 20, parameter set of the job
+    logic        reserved_a;   // 19
+    logic [2:0]  count;        // 18:16, commands, 1 to 7
+    logic [15:0] tag;          // 15:0
   } job_header_t;
 
   // Descriptor: 128 bytes, header at byte 0, command c at byte 16 + 16c
@@ -209,42 +209,42 @@ package ond_pkg;
 
   // JOB INTERFACE (ring manager to sequencer)
   typedef struct packed {
-    descriptor_t           descriptor;
+    descriptor_t            descriptor;
     logic [RingIdWidth-1:0] ring;
-    logic [15:0]           index;
-    logic                  attempt;
-    logic [7:0]            slot_mask;
-    logic [NumSets-1:0]    set_mask;
+    logic [15:0]            index;
+    logic                   attempt;
+    logic [7:0]             slot_mask;
+    logic [NumSets-1:0]     set_mask;
   } job_t;
 
   typedef struct packed {
-    error_e      error;
-    detector_e   detector;
-    logic [2:0]  command;
-    logic        partial;
-    logic [7:0]  slots_invalidated;
+    error_e             error;
+    detector_e          detector;
+    logic [2:0]         command;
+    logic               partial;
+    logic [7:0]         slots_invalidated;
     logic [NumSets-1:0] sets_invalidated;
-    logic        retry_allowed;
-    logic [15:0] ecc_corrected;
-    logic [31:0] cycles;
+    logic               retry_allowed;
+    logic [15:0]        ecc_corrected;
+    logic [31:0]        cycles;
   } job_result_t;
 
   // Completion record: 16 bytes, word 0 in the low bits
   typedef struct packed {
-    logic [31:0] cycles;            // word 3
-    logic [15:0] ecc_corrected;     // word 2, 31:16
-    logic [5:0]  reserved_c;        // word 2, 15:10
-    logic [1:0]  sets_invalidated;  // word 2, 9:8
-    logic [7:0]  slots_invalidated; // word 2, 7:0
-    logic [15:0] tag;               // word 1, 31:16
-    logic [15:0] index;             // word 1, 15:0
-    logic [12:0] reserved_a;        // word 0, 31:19
-    logic        attempt;           // 18
-    logic [1:0]  ring;              // 17:16
-    logic        partial;           // 15
-    logic [2:0]  command;           // 14:12
-    detector_e   detector;          // 11:8
-    error_e      error;             // 7:0
+    logic [31:0] cycles;             // word 3
+    logic [15:0] ecc_corrected;      // word 2, 31:16
+    logic [5:0]  reserved_c;         // word 2, 15:10
+    logic [1:0]  sets_invalidated;   // word 2, 9:8
+    logic [7:0]  slots_invalidated;  // word 2, 7:0
+    logic [15:0] tag;                // word 1, 31:16
+    logic [15:0] index;              // word 1, 15:0
+    logic [12:0] reserved_a;         // word 0, 31:19
+    logic        attempt;            // 18
+    logic [1:0]  ring;               // 17:16
+    logic        partial;            // 15
+    logic [2:0]  command;            // 14:12
+    detector_e   detector;           // 11:8
+    error_e      error;              // 7:0
   } record_t;
 
   // LANE CONTROL
@@ -277,19 +277,19 @@ package ond_pkg;
   // One access group: up to B positions of one slot in one cycle. Used for
   // the read groups X, Y, W and the write groups of lane outputs 0 and 1.
   typedef struct packed {
-    logic                     valid;
-    slot_id_t                 slot;
-    logic                     reverse;  // bit-reverse positions over log_n bits
-    log_n_t                   log_n;
-    logic [NumLanes-1:0]      lane_en;
-    pos_t [NumLanes-1:0]      pos;
+    logic                valid;
+    slot_id_t            slot;
+    logic                reverse;  // bit-reverse positions over log_n bits
+    log_n_t              log_n;
+    logic [NumLanes-1:0] lane_en;
+    pos_t [NumLanes-1:0] pos;
   } sp_req_t;
 
   // Table index: F at [0, n), W at [n, 1.5n), P at [1.5n, 2.5n)
   typedef struct packed {
-    logic                       valid;
-    logic                       set;
-    logic [NumLanes-1:0]        lane_en;
+    logic                        valid;
+    logic                        set;
+    logic [NumLanes-1:0]         lane_en;
     table_index_t [NumLanes-1:0] index;
   } tw_req_t;
 
@@ -356,12 +356,12 @@ package ond_pkg;
   // A stream command takes the halves of its port set in halves: bit 0 is
   // data 0 (group X or output 0), bit 1 is data 1 (group Y or output 1)
   typedef struct packed {
-    chk_op_e   op;
+    chk_op_e op;
     tap_port_e port;
     logic [1:0] halves;
-    slot_id_t  dst;
-    slot_id_t  a;
-    slot_id_t  b;
+    slot_id_t dst;
+    slot_id_t a;
+    slot_id_t b;
   } chk_cmd_t;
 
   // Control of one tapped cycle; the data are the lane inputs x and y (read
@@ -375,7 +375,7 @@ package ond_pkg;
 
   typedef struct packed {
     tap_kind_e           kind;
-    logic                last;  // final cycle of the stream
+    logic                last;     // final cycle of the stream
     logic [NumLanes-1:0] lane_en;
     pos_t [NumLanes-1:0] pos0;
     pos_t [NumLanes-1:0] pos1;
@@ -409,14 +409,14 @@ package ond_pkg;
       for (int unsigned bit_index = 3; bit_index < PosWidth; bit_index += 2) begin
         bank[0] ^= pos[bit_index];
       end
-      bank[1 % LogBanksPerSlot] ^= pos[1];
-      bank[2 % LogBanksPerSlot] ^= pos[2];
+      bank[1%LogBanksPerSlot] ^= pos[1];
+      bank[2%LogBanksPerSlot] ^= pos[2];
       for (int unsigned bit_index = 3; bit_index < PosWidth; bit_index++) begin
-        bank[2 % LogBanksPerSlot] ^= pos[bit_index];
+        bank[2%LogBanksPerSlot] ^= pos[bit_index];
       end
     end else begin
       for (int unsigned bit_index = 0; bit_index < PosWidth; bit_index++) begin
-        bank[bit_index % LogBanksPerSlot] ^= pos[bit_index];
+        bank[bit_index%LogBanksPerSlot] ^= pos[bit_index];
       end
     end
     return bank;
