@@ -84,7 +84,9 @@ offset      name              access  reset        fields
 0x040       JOB_COUNT         RO      0            records written
 0x044       FAULT_COUNT       RO      0            attempts ended by a detector
 0x048       ECC_COUNT         RO      0            single ECC errors corrected
+0x04C       IDLE_FAULT_COUNT  RO      0            detections charged to no job (see Faults outside a job)
 0x050-05C   FATAL_RECORD0-3   RO      0            the record whose write failed, words 0 to 3
+0x060       WATCHDOG          RW      0x400        [15:0] LIMIT: cycles without progress before the progress detector fires
 0x100+32r   RING_BASE_LO      RW      0            ring r base, bits 31:7 (bits 6:0 read 0)
 0x104+32r   RING_BASE_HI      RW      0            ring r base, bits 63:32
 0x108+32r   RING_SIZE         RW      0            [3:0] log2 of the entry count
@@ -200,6 +202,27 @@ build's limit, p = 1 mod 2n, psi^n = -1 and the Montgomery constant right.
 A PARAM invalidates every slot tagged with its set. A job that holds a PARAM
 holds nothing else.
 
+The STOREs of a job are staged on chip and written to memory only when the
+job commits (see Stores and the commit). Staging holds 263 beats of the
+manager port in both builds (256 beats, one polynomial of the build's largest
+n at 32 bits, plus one partial end beat for each command). A STORE of n
+coefficients at WIDTH bits from byte address A takes
+``ceil(((A mod D) + n * WIDTH / 8) / D)`` beats, where D is the data width of
+the manager port in bytes (8 small, 16 large). Because a LOAD reads memory as
+it was when the job started, a LOAD whose byte range overlaps the byte range of
+an earlier STORE of the same job would read stale data. Both rules are checked
+when the job starts:
+
+- a job whose STOREs together need more than 263 beats ends with DESCRIPTOR,
+  and COMMAND names the first STORE that does not fit;
+- a job in which a LOAD's byte range overlaps the byte range of an earlier
+  STORE ends with DESCRIPTOR, and COMMAND names that LOAD. Ranges that only
+  touch (one ends at the byte before the other starts) do not overlap.
+
+The job checks run in this order, and the first failure is reported: header
+fields, the fields of each command in order, the ring's mask, the job's
+parameter set, then staging capacity and overlap in command order.
+
 Each slot has a tag (valid, domain, set). A command that reads an invalid
 slot or a slot of another set ends the job with a slot error; reading a slot
 of the wrong domain ends it with a domain error. Writing a slot sets its tag.
@@ -213,7 +236,7 @@ word   bits    field
 0      7:0     ERROR, 0 for success (codes below)
 0      11:8    DETECTOR, the first detector that fired (codes below)
 0      14:12   COMMAND, index of the command that failed
-0      15      PARTIAL: the destination of a STORE was partly written
+0      15      PARTIAL: the commit ended early after writing bytes, or met a write error
 0      17:16   RING
 0      18      ATTEMPT, 0 first, 1 retry
 1      15:0    INDEX, the descriptor index in its ring
@@ -230,7 +253,8 @@ code   name             cause
 0x00   OK
 0x01   DESCRIPTOR       COUNT 0, bad opcode or field, PARAM with other commands,
                         COEF with bit-reversed order, STORE WIDTH below the bit
-                        length of p, WIDTH outside 12 to 32
+                        length of p, WIDTH outside 12 to 32, STOREs over the
+                        staging capacity, a LOAD overlapping an earlier STORE
 0x02   SLOT             source slot invalid, of another set, or outside the build
 0x03   DOMAIN           source slot of the wrong domain
 0x04   SET_INVALID      the job's parameter set is invalid
@@ -255,14 +279,67 @@ code   detector
 5      command word parity
 6      DMA duplicate mismatch
 7      evaluation check failed
+8      progress watchdog
 =====  ===============  ==========================================================
 
 A job that ends in any error invalidates and zeroes every slot that it names
 as a destination before the next job starts, so a half-written slot is never
 read as valid. A ring with ``HALT_ON_ERROR`` halts after any error record.
-A job that ended with FAULT is run once more, with a new secret, if its ring
-has ``RETRY`` set, the fault did not damage a resident source or a
-parameter set, and no STORE of the attempt had started. A started STORE may
-have written part of its destination, which a retry could then read as an
-operand, so such a job ends with its error record and PARTIAL tells whether
-any byte was written. Every attempt writes its own record.
+A job that ended with FAULT before its commit started is run once more, with
+a new secret, if its ring has ``RETRY`` set and the fault did not damage a
+resident source or a parameter set. Such a job has written no byte of memory.
+A job whose commit has started is never retried. Every attempt writes its own
+record.
+
+Stores and the commit
+---------------------
+
+A STORE runs at its place in the job. It reads its slot, converts each
+coefficient out of Montgomery form, packs the coefficients at WIDTH bits and
+writes the packed beats into staging. Nothing of any STORE appears on the
+write channels until the job commits. The fault checker evaluates every
+STORE's converted stream at the job's secret root and compares it with the
+value the source slot must have.
+
+The job commits when every command has finished, every compare has passed,
+every check of the job's data has drained and no detector has fired. The
+STOREs are then written from staging in command order, as INCR bursts of up
+to 16 beats that never cross 4 KB. Partial first and last beats carry strobes
+for the buffer's bytes only. The completion record is written after the last
+write response of the commit has arrived.
+
+- A detection or any other error before the commit leaves every byte of
+  memory unchanged, and staging is discarded.
+- Once the commit has started it is never abandoned. A detection during the
+  commit stops it: no further AW is issued, a burst whose AW is valid or
+  accepted still gets exactly AWLEN + 1 beats, and every beat not yet sent
+  goes out with all strobes low. The record has ERROR FAULT, and PARTIAL is
+  set if any beat with a strobe high was sent.
+- A SLVERR or DECERR on a write response of the commit ends the job with
+  that error, COMMAND naming the STORE of the failing burst, and PARTIAL
+  set. Every later beat goes out with all strobes low and no further AW is
+  issued.
+- The write checks cover the AW address and length registers, which drive
+  ``m_axi_awaddr`` and ``m_axi_awlen`` directly, and the W register, which
+  drives ``m_axi_wdata`` and holds each beat's staging check bits. Both are
+  checked before their VALID rises and in every cycle that it is high. A W
+  register that fails its check drives ``m_axi_wstrb`` low in the same
+  cycle. Faults on the wires after these registers are not covered.
+
+Progress and faults outside a job
+---------------------------------
+
+A job makes progress in a cycle with a lane issue, a scratchpad write, a
+checker step or an AXI4 handshake. The engine counts the cycles of a running
+job without progress, and the count pauses while the engine waits on the bus
+(a VALID held without READY, or a read or write response owed) or on the
+entropy port. When the count reaches ``WATCHDOG.LIMIT`` the progress detector
+fires and the job ends with FAULT and detector 8. The count restarts at every
+progress. A LIMIT below 256 may fire in normal operation; 0 is taken as 1.
+
+A detection is charged to the job whose data the faulty logic held. A
+detection in the fetch of a descriptor for a job that has not started
+discards that descriptor, which is fetched again. It fails no job and
+increments ``IDLE_FAULT_COUNT``. A detector that fires while its logic holds
+no job's data, for example between jobs, increments ``IDLE_FAULT_COUNT`` and
+fails no job.

@@ -5,8 +5,8 @@ module ond_mont_mul
   input  logic  clk_i,
   input  logic  rst_ni,
   input  logic  valid_i,
-  input  coef_t a_i,
-  input  coef_t b_i,
+  input  mul_operand_t a_i,    // one copy per partial product
+  input  mul_operand_t b_i,
   input  coef_t p_i,
   input  coef_t p_inv_neg_i,
   output logic  valid_o,       // MulLatency cycles after valid_i
@@ -19,8 +19,8 @@ module ond_mont_mul
   `include "ond_assert.svh"
 
   localparam int unsigned Width = CoefWidth;
-  localparam int unsigned LowWidth = 16;
-  localparam int unsigned HighWidth = Width - LowWidth;
+  localparam int unsigned LowWidth = MulLowWidth;
+  localparam int unsigned HighWidth = MulHighWidth;
   localparam int unsigned WideWidth = 2 * Width;
   localparam int unsigned LowProdWidth = 2 * LowWidth;
   localparam int unsigned CrossWidth = LowWidth + HighWidth;
@@ -50,13 +50,7 @@ module ond_mont_mul
     high_t     high_low;
   } partial_low_t;
 
-  // One copy of a full operand for each of the four partial products
-  typedef struct packed {
-    low_t  low_low;
-    low_t  low_high;
-    high_t high_low;
-    high_t high_high;
-  } copies_t;
+  typedef mul_operand_t copies_t;
 
   // One copy of the low-half operand for each of its three partial products
   typedef struct packed {
@@ -64,15 +58,6 @@ module ond_mont_mul
     low_t  low_high;
     high_t high_low;
   } copies_low_t;
-
-  function automatic copies_t copy_operand(coef_t value);
-    copies_t result;
-    result.low_low   = low_t'(value);
-    result.low_high  = low_t'(value);
-    result.high_low  = high_t'(value >> LowWidth);
-    result.high_high = high_t'(value >> LowWidth);
-    return result;
-  endfunction
 
   function automatic partial_t split_multiply(copies_t lhs, copies_t rhs);
     partial_t result;
@@ -154,7 +139,7 @@ module ond_mont_mul
     p_inv_neg_copy_q.low_low  <= low_t'(p_inv_neg_i);
     p_inv_neg_copy_q.low_high <= low_t'(p_inv_neg_i);
     p_inv_neg_copy_q.high_low <= high_t'(p_inv_neg_i >> LowWidth);
-    p_copy_q                  <= copy_operand(p_i);
+    p_copy_q                  <= mul_operand(p_i);
     p_final_q                 <= p_i;
   end
 
@@ -180,7 +165,7 @@ module ond_mont_mul
 
   always_ff @(posedge clk_i) begin
     // Stage 1
-    ab_parts_q <= split_multiply(copy_operand(a_i), copy_operand(b_i));
+    ab_parts_q <= split_multiply(a_i, b_i);
 
     // Stage 2
     t_q[2] <= t_d;
@@ -199,7 +184,7 @@ module ond_mont_mul
     t_q[4] <= t_q[3];
     t_low_nonzero_q[4] <= t_low_nonzero_q[3];
     m_q[4] <= m_d;
-    m_copy_q <= copy_operand(m_d);
+    m_copy_q <= mul_operand(m_d);
 
     // Stage 5
     t_q[5] <= t_q[4];
@@ -235,7 +220,7 @@ module ond_mont_mul
 
   // ASSERTIONS
   `OND_ASSERT(ModulusOdd, valid_i |-> p_i[0])
-  `OND_ASSERT(OperandsReduced, valid_i |-> (a_i < p_i) && (b_i < p_i))
+  `OND_ASSERT(OperandsReduced, valid_i |-> (mul_value(a_i) < p_i) && (mul_value(b_i) < p_i))
   `OND_ASSERT(ParametersStable, (|valid_q) |-> $stable(p_i) && $stable(p_inv_neg_i))
   `OND_ASSERT(ProductReduced, valid_o |-> product_o < p_i)
   `OND_ASSERT_KNOWN(ValidKnown, 1'b1, valid_o)

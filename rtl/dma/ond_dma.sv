@@ -77,8 +77,6 @@ module ond_dma
     output logic                            idle_o,
     output logic                            err_dup_o
 );
-
-  localparam int unsigned LogBeatBytes = $clog2(AxiStrbWidth);
   localparam int unsigned BitCountWidth = PosWidth + 1 + 6;
   localparam int unsigned BeatCountWidth = BitCountWidth - 3 - LogBeatBytes + 1;
   localparam int unsigned StoreCountWidth = $clog2(StoreFifoDepth + 1);

@@ -5,7 +5,6 @@ module ond_dma_burst
   import ond_pkg::*;
 #(
     parameter bit Invert = 1'b0,  // hold every register inverted
-    localparam int unsigned LogBeatBytes = $clog2(AxiStrbWidth),
     localparam int unsigned BitCountWidth = PosWidth + 1 + 6,
     localparam int unsigned ByteCountWidth = BitCountWidth - 3,
     localparam int unsigned BeatCountWidth = ByteCountWidth - LogBeatBytes + 1,

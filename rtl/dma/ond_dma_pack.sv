@@ -5,7 +5,6 @@ module ond_dma_pack
   import ond_pkg::*;
 #(
     parameter bit Invert = 1'b0,  // hold every register inverted
-    localparam int unsigned LogBeatBytes = $clog2(AxiStrbWidth),
     localparam int unsigned GroupWidth = NumLanes * RawWidth,
     localparam int unsigned BufferWidth = AxiDataWidth + GroupWidth,
     localparam int unsigned FillWidth = $clog2(BufferWidth + 1),

@@ -57,8 +57,6 @@ module ond_dma_read
     output logic                         idle_o,
     output logic                         dup_error_o
 );
-
-  localparam int unsigned LogBeatBytes = $clog2(AxiStrbWidth);
   localparam int unsigned GroupCountWidth = PosWidth + 1;
   localparam int unsigned FillWidth = $clog2(2 * AxiDataWidth + 1);
   localparam int unsigned QueueCountWidth = $clog2(AxiMaxOutstanding + 1);

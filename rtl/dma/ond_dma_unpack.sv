@@ -5,7 +5,6 @@ module ond_dma_unpack
   import ond_pkg::*;
 #(
     parameter bit Invert = 1'b0,  // hold every register inverted
-    localparam int unsigned LogBeatBytes = $clog2(AxiStrbWidth),
     localparam int unsigned BufferWidth = 2 * AxiDataWidth,
     localparam int unsigned FillWidth = $clog2(BufferWidth + 1)
 ) (

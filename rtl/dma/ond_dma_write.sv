@@ -4,7 +4,6 @@
 module ond_dma_write
   import ond_pkg::*;
 #(
-    localparam int unsigned LogBeatBytes   = $clog2(AxiStrbWidth),
     localparam int unsigned BitCountWidth  = PosWidth + 1 + 6,
     localparam int unsigned BeatCountWidth = BitCountWidth - 3 - LogBeatBytes + 1
 ) (

@@ -91,6 +91,14 @@ package ond_pkg;
   localparam int unsigned MulLatency = 8;
   localparam int unsigned StoreFifoDepth = 32;
 
+  // STORE STAGING
+  // One polynomial of the largest n at 32 bits, plus a partial end beat for
+  // every command of a job
+  localparam int unsigned LogBeatBytes = $clog2(AxiStrbWidth);
+  localparam int unsigned StagingBeats = MaxN * RawWidth / AxiDataWidth + MaxCommands;
+  localparam int unsigned StagingAddrWidth = $clog2(StagingBeats + 1);
+  localparam int unsigned ProgressLimitReset = 1024;  // WATCHDOG.LIMIT after reset
+
   // SCALAR TYPES
   typedef logic [CoefWidth-1:0] coef_t;
   typedef logic [ResidueWidth-1:0] residue_t;
@@ -102,6 +110,35 @@ package ond_pkg;
   typedef logic [RawWidth-1:0] raw_t;
   localparam int unsigned LaneIdWidth = (LogNumLanes > 0) ? LogNumLanes : 1;
   typedef logic [LaneIdWidth-1:0] lane_id_t;
+
+  // MULTIPLIER OPERANDS
+  // A multiplier operand is registered once for each of the four 16-bit
+  // partial products it feeds, so that no register drives all of them
+  localparam int unsigned MulLowWidth = 16;
+  localparam int unsigned MulHighWidth = CoefWidth - MulLowWidth;
+
+  typedef struct packed {
+    logic [MulLowWidth-1:0]  low_low;
+    logic [MulLowWidth-1:0]  low_high;
+    logic [MulHighWidth-1:0] high_low;
+    logic [MulHighWidth-1:0] high_high;
+  } mul_operand_t;
+
+  function automatic mul_operand_t mul_operand(coef_t value);
+    mul_operand_t copies;
+    copies.low_low   = value[MulLowWidth-1:0];
+    copies.low_high  = value[MulLowWidth-1:0];
+    copies.high_low  = value[CoefWidth-1:MulLowWidth];
+    copies.high_high = value[CoefWidth-1:MulLowWidth];
+    return copies;
+  endfunction
+
+  // The value as the low-low and high-low products see it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic coef_t mul_value(mul_operand_t copies);
+    return {copies.high_low, copies.low_low};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Every coefficient on an internal path carries its residue mod 127 and a
   // poison bit set by any detector that touched it
@@ -204,7 +241,8 @@ package ond_pkg;
     DetCounter    = 4'h4,
     DetParity     = 4'h5,
     DetDma        = 4'h6,
-    DetCheck      = 4'h7
+    DetCheck      = 4'h7,
+    DetProgress   = 4'h8
   } detector_e;
 
   // JOB INTERFACE (ring manager to sequencer)
@@ -345,7 +383,9 @@ package ond_pkg;
     ChkSub            = 4'd7,  // shadow[dst] = shadow[a] - shadow[b]
     ChkCompareEval    = 4'd8,  // value at r of a COEF stream on port == shadow[a]
     ChkCompareCapture = 4'd9,  // position brv(t) of an NTT stream on port == shadow[a]
-    ChkEnd            = 4'd10  // job over, forget every shadow
+    ChkEnd            = 4'd10, // job over, forget every shadow
+    ChkStoreEval      = 4'd11, // value at r of a converted COEF stream == shadow[a] * R^-1
+    ChkStoreCapture   = 4'd12  // position brv(t) of a converted NTT stream == shadow[a] * R^-1
   } chk_op_e;
 
   typedef enum logic {
@@ -380,6 +420,16 @@ package ond_pkg;
     pos_t [NumLanes-1:0] pos0;
     pos_t [NumLanes-1:0] pos1;
   } chk_tap_t;
+
+  // Staging beats of one STORE of n coefficients at width bits from a byte
+  // offset within a beat
+  function automatic logic [StagingAddrWidth-1:0] store_beats(logic [LogBeatBytes-1:0] offset,
+                                                               logic [5:0] width, log_n_t log_n);
+    logic [PosWidth+6:0] bytes;
+    bytes = (PosWidth + 7)'(width) << (log_n - log_n_t'(3));
+    return StagingAddrWidth'((bytes + (PosWidth + 7)'(offset) + (PosWidth + 7)'(AxiStrbWidth - 1))
+                             >> LogBeatBytes);
+  endfunction
 
   // ADDRESS FUNCTIONS
   function automatic pos_t bit_reverse(pos_t pos, log_n_t log_n);

@@ -18,7 +18,9 @@
 #define OND_JOB_COUNT          0x040u
 #define OND_FAULT_COUNT        0x044u
 #define OND_ECC_COUNT          0x048u
+#define OND_IDLE_FAULT_COUNT   0x04Cu
 #define OND_FATAL_RECORD(w)    (0x050u + 4u * (unsigned)(w))
+#define OND_WATCHDOG           0x060u
 
 #define OND_ID_VALUE           0x4F4E5454u
 
@@ -46,6 +48,13 @@
 #define OND_BUILD_SLOTS_MASK       0x000F0000u
 #define OND_BUILD_AXI_BYTES_SHIFT  20u
 #define OND_BUILD_AXI_BYTES_MASK   0x0FF00000u
+
+/* WATCHDOG */
+#define OND_WATCHDOG_LIMIT_MASK    0x0000FFFFu
+#define OND_WATCHDOG_RESET         0x00000400u
+
+/* STAGING */
+#define OND_STAGING_BEATS          263u
 
 /* CTRL */
 #define OND_CTRL_STOP              (1u << 0)
@@ -218,5 +227,6 @@ struct ond_record {
 #define OND_DET_PARITY             5u
 #define OND_DET_DMA                6u
 #define OND_DET_CHECK              7u
+#define OND_DET_PROGRESS           8u
 
 #endif /* OND_REGS_H */
