@@ -356,6 +356,7 @@ package ond_pkg;
 
   typedef struct packed {
     xfer_kind_e        kind;
+    logic [2:0]        command;  // index of the command in its job
     addr_t             addr;
     logic [5:0]        width;  // bits per coefficient, 32 for PARAM
     logic [PosWidth:0] count;  // coefficients, n or 4

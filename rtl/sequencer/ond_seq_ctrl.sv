@@ -625,6 +625,7 @@ module ond_seq_ctrl
         xfer_sent_q       <= 1'b0;
 
         xfer_plan_q.addr  <= cmd_addr;
+        xfer_plan_q.command <= prep_index_q;
         xfer_plan_q.width <= cmd_width;
         xfer_plan_q.count <= (PosWidth + 1)'(1) << const_q.log_n;
         xfer_plan_q.p     <= const_q.p;
