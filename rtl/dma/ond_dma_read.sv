@@ -33,7 +33,9 @@ module ond_dma_read
     // transfer control
     input  logic                         active_i,           // out of reset
     input  logic                         start_i,
-    input  xfer_req_t                    req_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  xfer_req_t                    req_i,              // command index unused on loads
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         enable_i,           // read transfer in its run state
     input  logic                         running_i,          // enable_i and no abort
     // burst generator copies
