@@ -23,6 +23,8 @@ sequencer/ond_seq_param.sv
 sequencer/ond_seq_result.sv
 sequencer/ond_seq_recover.sv
 sequencer/ond_seq_pipe.sv
+sequencer/ond_seq_checker.sv
+sequencer/ond_seq_account.sv
 sequencer/ond_seq_ctrl.sv
 sequencer/ond_seq.sv
 checker/ond_chk_horner.sv

@@ -107,33 +107,18 @@ module ond_seq_ctrl
     PrepDone  = 3'd5
   } prep_state_e;
 
-  function automatic chk_cmd_t make_chk(chk_op_e op, tap_port_e port, logic [1:0] halves,
-                                        slot_id_t dst, slot_id_t a, slot_id_t b);
-    chk_cmd_t command;
-    command.op     = op;
-    command.port   = port;
-    command.halves = halves;
-    command.dst    = dst;
-    command.a      = a;
-    command.b      = b;
-    return command;
-  endfunction
-
   // STATE
   job_state_e  job_state_q;
   job_state_e  job_state_d;
   prep_state_e prep_state_q;
   prep_state_e prep_state_d;
 
-  job_result_t result_q;
-
   logic        job_accept;
   logic        recovering;
   logic        job_active;
   logic        finish;
   logic        err_event;
-  logic        enter_recover;
-  logic        end_sent_q;
+  logic        end_sent;
   logic        param_idle;
   logic        param_fail;
   logic        recover_drained;
@@ -207,21 +192,6 @@ module ond_seq_ctrl
   assign job_p_inv_neg_o = const_q.p_inv_neg;
   assign job_r2_o        = const_q.r2;
   assign const_load_o    = (job_state_q == JobCheck);
-  // The checker's set and constants are valid from the accept cycle. It
-  // takes p, -p^-1 and log2 n of the set.
-  logic         chk_set;
-  logic         chk_set_q;
-  logic         start_now;
-  /* verilator lint_off UNUSEDSIGNAL */
-  param_const_t chk_const;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign chk_set         = start_now ? job_i.descriptor.header.set : chk_set_q;
-  assign chk_const       = tw_const_i[chk_set];
-  assign chk_set_o       = chk_set;
-  assign chk_p_o         = chk_const.p;
-  assign chk_p_inv_neg_o = chk_const.p_inv_neg;
-  assign chk_log_n_o     = chk_const.log_n;
 
   // SLOT TAGS AND SHADOWS
   slot_mask_t                   tag_valid_q;
@@ -328,9 +298,6 @@ module ond_seq_ctrl
   logic                        xfer_is_store_q;
   logic      [            2:0] xfer_index_q;
   logic      [            2:0] exec_index_q;
-  logic                        chk_valid_q;
-  chk_cmd_t                    chk_cmd_q;
-  logic                        chk_accept_q;
   logic                        chk_sent;
   logic                        emit;
   logic                        list_clear;
@@ -348,12 +315,10 @@ module ond_seq_ctrl
   assign emit_limit = (has_verify_q && !verify_done_q) ? ChkPtrWidth'(1) : chk_count_q;
   assign verify_over = has_verify_q && verify_done_q && (passes_pending_q == '0) && chk_idle_ok
       && (chk_ptr_q != chk_count_q);
-  assign chk_sent = !chk_valid_q || chk_cmd_ready_i;
   // Command 0 is prepared while ChkStart runs; its list leaves once the
   // checker is idle again
   assign emit = (prep_state_q == PrepEmit) && chk_sent && !err_event && list_clear
       && ((job_state_q == JobRun) || ((job_state_q == JobWaitChk) && chk_idle_ok));
-  assign chk_idle_ok = chk_idle_i && !chk_valid_q && !chk_accept_q;
   assign exec_idle = (passes_pending_q == '0) && !xfer_pending_q && !xfer_valid_q && param_idle;
 
   // LAUNCH
@@ -436,52 +401,6 @@ module ond_seq_ctrl
     end
   end
 
-  // ERRORS
-  error_e    xfer_error;
-  error_e    event_error;
-  detector_e event_detector;
-  logic [2:0] event_index;
-
-  always_comb begin
-    unique case (xfer_status_i)
-      XferSlvErr:   xfer_error = ErrSlvErr;
-      XferDecErr:   xfer_error = ErrDecErr;
-      XferRange:    xfer_error = ErrOperand;
-      XferMismatch: xfer_error = ErrFault;
-      default:      xfer_error = ErrNone;
-    endcase
-    if (!(xfer_done_i && xfer_pending_q)) begin
-      xfer_error = ErrNone;
-    end
-
-    event_error    = ErrNone;
-    event_detector = DetNone;
-    event_index    = exec_index_q;
-    if (job_state_q == JobCheck) begin
-      event_error = check_error;
-      event_index = check_index;
-    end else if (chk_abort_i) begin
-      event_error    = ErrFault;
-      event_detector = chk_detector_i;
-    end else if (xfer_error != ErrNone) begin
-      event_error    = xfer_error;
-      event_detector = (xfer_error == ErrFault) ? DetDma : DetNone;
-      event_index    = xfer_index_q;
-    end else if (err_parity) begin
-      // Also acted on here, because a PARAM job runs without the checker
-      event_error    = ErrFault;
-      event_detector = DetParity;
-    end else if (param_fail) begin
-      event_error = ErrParamCheck;
-      event_index = xfer_index_q;
-    end else if ((prep_state_q == PrepCheck) && (tag_error != ErrNone)) begin
-      event_error = tag_error;
-      event_index = prep_index_q;
-    end
-
-    err_event = (event_error != ErrNone) && (job_state_q inside {JobCheck, JobWaitChk, JobRun, JobFinish});
-  end
-
   // JOB STATE MACHINE
   always_comb begin
     job_state_d = job_state_q;
@@ -510,7 +429,7 @@ module ond_seq_ctrl
         end
       end
       JobFinish: begin
-        if (drain_done && (param_job_q || (end_sent_q && chk_idle_ok))) begin
+        if (drain_done && (param_job_q || (end_sent && chk_idle_ok))) begin
           job_state_d = JobResult;
         end
       end
@@ -609,26 +528,26 @@ module ond_seq_ctrl
       end
 
       if (prep_state_q == PrepCheck) begin
-        main_pass_q       <= main_pass;
-        verify_pass_q     <= verify_pass;
-        has_verify_q      <= needs_verify;
-        verify_done_q     <= 1'b0;
-        chk_list_q        <= chk_list;
-        chk_count_q       <= chk_count;
-        chk_ptr_q         <= '0;
-        need_drain_q      <= need_drain;
-        groups_q          <= list_groups;
-        main_tail_q       <= list_tail;
-        writes_q          <= writes_slot;
-        prep_op_q         <= cmd_opcode;
-        has_xfer_q        <= cmd_opcode inside {OpLoad, OpStore, OpParam};
-        xfer_sent_q       <= 1'b0;
+        main_pass_q         <= main_pass;
+        verify_pass_q       <= verify_pass;
+        has_verify_q        <= needs_verify;
+        verify_done_q       <= 1'b0;
+        chk_list_q          <= chk_list;
+        chk_count_q         <= chk_count;
+        chk_ptr_q           <= '0;
+        need_drain_q        <= need_drain;
+        groups_q            <= list_groups;
+        main_tail_q         <= list_tail;
+        writes_q            <= writes_slot;
+        prep_op_q           <= cmd_opcode;
+        has_xfer_q          <= cmd_opcode inside {OpLoad, OpStore, OpParam};
+        xfer_sent_q         <= 1'b0;
 
-        xfer_plan_q.addr  <= cmd_addr;
+        xfer_plan_q.addr    <= cmd_addr;
         xfer_plan_q.command <= prep_index_q;
-        xfer_plan_q.width <= cmd_width;
-        xfer_plan_q.count <= (PosWidth + 1)'(1) << const_q.log_n;
-        xfer_plan_q.p     <= const_q.p;
+        xfer_plan_q.width   <= cmd_width;
+        xfer_plan_q.count   <= (PosWidth + 1)'(1) << const_q.log_n;
+        xfer_plan_q.p       <= const_q.p;
         unique case (cmd_opcode)
           OpStore: xfer_plan_q.kind <= XferStore;
           OpParam: begin
@@ -666,118 +585,36 @@ module ond_seq_ctrl
     end
   end
 
-  // CHECKER COMMAND REGISTER
-  // ChkEnd queues behind the last command's compare, so the checker's idle
-  // covers both
-  logic send_end;
-
-  assign send_end = (job_state_q == JobRun) && (prep_state_q == PrepDone) && !param_job_q
-      && !end_sent_q && !chk_valid_q && !err_event;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      end_sent_q <= 1'b0;
-    end else if (job_accept) begin
-      end_sent_q <= 1'b0;
-    end else if (send_end) begin
-      end_sent_q <= 1'b1;
-    end
-  end
-
-  // CHECKER PREPARATION
-  // After each result the checker is started again for the set of the job
-  // that ended, so that a following job on the same set finds it idle with
-  // a fresh secret. Any other job drops the preparation: the checker is
-  // cleared in the cycle after its accept and only then moved to the new
-  // set, because a table read of the old set must not be checked against
-  // the new modulus. A held detection is never cleared there.
-  logic prepare_pending_q;
-  logic prepared_q;
-  logic prepare_now;
-  logic prepare_void;
-  logic prepared_match;
-  logic switch_q;
-  logic restart_q;
-
-  assign prepare_now = prepare_pending_q && (job_state_q == JobIdle) && !job_accept
-      && tw_set_valid_i[set_q];
-  assign prepared_match = prepared_q && start_checker && (job_i.descriptor.header.set == chk_set_q);
-  assign prepare_void = job_accept && prepared_q && !prepared_match;
-  assign start_now = job_accept && start_checker && !prepared_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prepare_pending_q <= 1'b0;
-      prepared_q        <= 1'b0;
-      switch_q          <= 1'b0;
-      restart_q         <= 1'b0;
-      chk_set_q         <= 1'b0;
-    end else begin
-      prepare_pending_q <= (job_state_q == JobResult) && !param_job_q;
-      switch_q          <= prepare_void;
-      restart_q         <= prepare_void && start_checker;
-      if (job_accept || (job_state_q == JobResult)) begin
-        prepared_q <= 1'b0;
-      end else if (prepare_now) begin
-        prepared_q <= 1'b1;
-      end
-      if (start_now) begin
-        chk_set_q <= job_i.descriptor.header.set;
-      end else if (prepare_now || switch_q) begin
-        chk_set_q <= set_q;
-      end
-    end
-  end
-
-  // ChkStart is offered in the accept cycle itself, ahead of the descriptor
-  // checks, and held in the register only if the checker does not take it at
-  // once. A job that then fails its checks only clears the checker. A command
-  // already offered stays until it is taken, even in recovery, and is
-  // withdrawn only with a clear.
-  localparam chk_cmd_t ChkStartCmd = '{
-      op: ChkStart,
-      port: TapPortRead,
-      halves: 2'b00,
-      dst: '0,
-      a: '0,
-      b: '0
-  };
-
-  logic result_clear;
-  logic void_clear;
-
-  assign result_clear = (job_state_q == JobResult);
-  assign void_clear   = switch_q && !chk_abort_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_valid_q  <= 1'b0;
-      chk_cmd_q    <= '0;
-      chk_accept_q <= 1'b0;
-    end else begin
-      chk_accept_q <= chk_cmd_valid_o && chk_cmd_ready_i;
-      if (restart_q || prepare_now) begin
-        chk_valid_q <= 1'b1;
-        chk_cmd_q   <= ChkStartCmd;
-      end else if (result_clear || prepare_void) begin
-        chk_valid_q <= 1'b0;
-      end else if (start_now) begin
-        chk_valid_q <= !chk_cmd_ready_i;
-        chk_cmd_q   <= ChkStartCmd;
-      end else if (send_end) begin
-        chk_valid_q <= 1'b1;
-        chk_cmd_q   <= make_chk(ChkEnd, TapPortRead, 2'b00, '0, '0, '0);
-      end else if (emit) begin
-        chk_valid_q <= 1'b1;
-        chk_cmd_q   <= chk_list_q[chk_ptr_q];
-      end else if (chk_cmd_ready_i) begin
-        chk_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign chk_cmd_valid_o = chk_valid_q || start_now;
-  assign chk_cmd_o       = chk_valid_q ? chk_cmd_q : ChkStartCmd;
+  // CHECKER COMMANDS
+  ond_seq_checker u_checker (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .accept_i       (job_accept),
+      .job_set_i      (job_i.descriptor.header.set),
+      .start_checker_i(start_checker),
+      .job_idle_i     (job_state_q == JobIdle),
+      .result_i       (job_state_q == JobResult),
+      .param_job_i    (param_job_q),
+      .set_i          (set_q),
+      .end_ready_i    ((job_state_q == JobRun) && (prep_state_q == PrepDone) && !err_event),
+      .emit_i         (emit),
+      .emit_cmd_i     (chk_list_q[chk_ptr_q]),
+      .end_sent_o     (end_sent),
+      .cmd_free_o     (chk_sent),
+      .idle_ok_o      (chk_idle_ok),
+      .tw_const_i     (tw_const_i),
+      .tw_set_valid_i (tw_set_valid_i),
+      .chk_cmd_valid_o(chk_cmd_valid_o),
+      .chk_cmd_ready_i(chk_cmd_ready_i),
+      .chk_cmd_o      (chk_cmd_o),
+      .chk_idle_i     (chk_idle_i),
+      .chk_set_o      (chk_set_o),
+      .chk_p_o        (chk_p_o),
+      .chk_p_inv_neg_o(chk_p_inv_neg_o),
+      .chk_log_n_o    (chk_log_n_o),
+      .chk_abort_i    (chk_abort_i),
+      .chk_clear_o    (chk_clear_o)
+  );
 
   // PASSES IN FLIGHT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -877,25 +714,53 @@ module ond_seq_ctrl
       .fail_o     (param_fail)
   );
 
-  // RECOVERY
-  logic flush;
+  // ERRORS, RECOVERY AND ACCOUNTING
+  logic                     flush;
+  slot_mask_t               ecc_slots;
+  logic       [NumSets-1:0] ecc_sets;
 
-  assign enter_recover = err_event;
-
-  ond_seq_recover u_recover (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .enter_i       (enter_recover),
-      .recovering_i  (recovering),
-      .result_i      (job_state_q == JobResult),
-      .accept_i      (job_accept),
-      .dst_mask_i    (dst_mask_q),
-      .scrub_valid_o (sp_scrub_valid_o),
-      .scrub_slots_o (sp_scrub_slots_o),
-      .flush_o       (flush),
-      .block_writes_o(sp_block_writes_o),
-      .dma_abort_o   (dma_abort_o),
-      .drained_o     (recover_drained)
+  ond_seq_account u_account (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .accept_i          (job_accept),
+      .active_i          (job_active),
+      .check_stage_i     (job_state_q == JobCheck),
+      .error_window_i    (job_state_q inside {JobCheck, JobWaitChk, JobRun, JobFinish}),
+      .recovering_i      (recovering),
+      .result_i          (job_state_q == JobResult),
+      .finish_i          (finish),
+      .check_error_i     (check_error),
+      .check_index_i     (check_index),
+      .chk_abort_i       (chk_abort_i),
+      .chk_detector_i    (chk_detector_i),
+      .xfer_done_i       (xfer_done_i),
+      .xfer_status_i     (xfer_status_i),
+      .xfer_pending_i    (xfer_pending_q),
+      .xfer_index_i      (xfer_index_q),
+      .exec_index_i      (exec_index_q),
+      .err_parity_i      (err_parity),
+      .param_fail_i      (param_fail),
+      .tag_check_i       (prep_state_q == PrepCheck),
+      .tag_error_i       (tag_error),
+      .prep_index_i      (prep_index_q),
+      .err_event_o       (err_event),
+      .store_partial_i   (xfer_done_i && xfer_is_store_q && xfer_partial_i),
+      .store_started_i   (xfer_req_valid_o && xfer_req_ready_i && (xfer_req_o.kind == XferStore)),
+      .dst_mask_i        (dst_mask_q),
+      .param_sets_i      (param_sets_q),
+      .sp_ecc_slots_i    (sp_ecc_slots_i),
+      .tw_ecc_sets_i     (tw_ecc_sets_i),
+      .sp_ecc_corrected_i(sp_ecc_corrected_i),
+      .tw_ecc_corrected_i(tw_ecc_corrected_i),
+      .ecc_slots_o       (ecc_slots),
+      .ecc_sets_o        (ecc_sets),
+      .result_o          (result_o),
+      .sp_scrub_valid_o  (sp_scrub_valid_o),
+      .sp_scrub_slots_o  (sp_scrub_slots_o),
+      .flush_o           (flush),
+      .block_writes_o    (sp_block_writes_o),
+      .dma_abort_o       (dma_abort_o),
+      .drained_o         (recover_drained)
   );
 
   assign agen_flush_o   = flush;
@@ -903,38 +768,7 @@ module ond_seq_ctrl
   assign agen_hold_o    = recovering || err_event;
   assign store_enable_o = !sp_block_writes_o;
   assign credit_reset_o = finish && recovering;
-
-  // JOB ACCOUNTING AND RESULT
-  slot_mask_t               ecc_slots;
-  logic       [NumSets-1:0] ecc_sets;
-
-  ond_seq_result u_result (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .accept_i          (job_accept),
-      .active_i          (job_active),
-      .sp_ecc_slots_i    (sp_ecc_slots_i),
-      .tw_ecc_sets_i     (tw_ecc_sets_i),
-      .sp_ecc_corrected_i(sp_ecc_corrected_i),
-      .tw_ecc_corrected_i(tw_ecc_corrected_i),
-      .store_partial_i   (xfer_done_i && xfer_is_store_q && xfer_partial_i),
-      .store_started_i   (xfer_req_valid_o && xfer_req_ready_i && (xfer_req_o.kind == XferStore)),
-      .error_event_i     (enter_recover),
-      .event_error_i     (event_error),
-      .event_detector_i  (event_detector),
-      .event_index_i     (event_index),
-      .finish_i          (finish),
-      .recovering_i      (recovering),
-      .dst_mask_i        (dst_mask_q),
-      .param_sets_i      (param_sets_q),
-      .result_o          (result_q),
-      .ecc_slots_o       (ecc_slots),
-      .ecc_sets_o        (ecc_sets)
-  );
-
   assign result_valid_o = finish;
-  assign result_o       = result_q;
-  assign chk_clear_o    = result_clear || void_clear;
 
   // SLOT TAGS
   ond_seq_tags u_tags (
@@ -972,18 +806,12 @@ module ond_seq_ctrl
       CtrlXferHandshake,
       (xfer_req_valid_o && !xfer_req_ready_i && !err_event && !recovering) |=> (xfer_req_valid_o && $stable
       (xfer_req_o)))
-  `OND_ASSERT(
-      CtrlChkHandshake,
-      (chk_cmd_valid_o && !chk_cmd_ready_i && !chk_clear_o && !prepare_void) |=> (chk_cmd_valid_o && $stable
-      (chk_cmd_o)))
-  `OND_ASSERT(CtrlPreparedOnlyIdle, prepared_q |-> (job_state_q == JobIdle))
   `OND_ASSERT(CtrlVerifyAlone, launch_verify |-> (chk_ptr_q == ChkPtrWidth'(1)))
   `OND_ASSERT(CtrlMainAfterList, launch_main && !is_param |-> (chk_ptr_q == chk_count_q))
   `OND_ASSERT(CtrlSuccessNoAbort, (result_valid_o && (result_o.error == ErrNone)) |-> !chk_abort_i)
   `OND_ASSERT(CtrlPrepIndexInRange, (prep_state_q != PrepIdle) |-> (prep_index_q < count_q))
   `OND_ASSERT_KNOWN(CtrlResultKnown, result_valid_o, result_o)
   `OND_ASSERT_KNOWN(CtrlStateKnown, 1'b1, job_state_q)
-  `OND_ASSERT_KNOWN(CtrlChkKnown, chk_cmd_valid_o, chk_cmd_o)
   `OND_ASSERT_KNOWN(CtrlXferKnown, xfer_req_valid_o, xfer_req_o)
 
 endmodule
