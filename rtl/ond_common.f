@@ -38,6 +38,8 @@ dma/ond_dma_burst.sv
 dma/ond_dma_unpack.sv
 dma/ond_dma_pack.sv
 dma/ond_dma_read.sv
+dma/ond_dma_stage.sv
+dma/ond_dma_commit.sv
 dma/ond_dma_write.sv
 dma/ond_dma.sv
 regs/ond_host_regs.sv

@@ -18,14 +18,18 @@ module ond_dma_burst
     input  logic  [        PosWidth:0] count_i,
     input  logic                       next_i,
     output logic                       valid_o,
+    output logic                       pending_o,  // bursts left or being set up
     output addr_t                      addr_o,
     output logic  [               7:0] len_o,
     output logic  [BeatCountWidth-1:0] beats_o
 );
 
   localparam int unsigned BurstBits = 4;  // 16-beat bursts, aligned
+  localparam int unsigned PageBits = 12 - LogBeatBytes;  // beat address within 4 KB
+  localparam int unsigned PageNumberWidth = BeatAddrWidth - PageBits;
 
   typedef logic [BeatAddrWidth-1:0] beat_addr_t;
+  typedef logic [PageNumberWidth-1:0] page_t;
   typedef logic [BitCountWidth-1:0] bit_count_t;
   typedef logic [BeatCountWidth-1:0] beat_count_t;
 
@@ -35,6 +39,7 @@ module ond_dma_burst
   beat_addr_t                     beat_addr_q;
   beat_count_t                    left_q;
   beat_count_t                    total_q;
+  logic                           carry_q;
   logic                           setup_q;
 
   logic        [LogBeatBytes-1:0] offset;
@@ -42,12 +47,14 @@ module ond_dma_burst
   beat_addr_t                     beat_addr;
   beat_count_t                    left;
   beat_count_t                    total;
+  logic                           carry;
 
   assign offset    = Invert ? ~offset_q : offset_q;
   assign bits      = Invert ? ~bits_q : bits_q;
   assign beat_addr = Invert ? ~beat_addr_q : beat_addr_q;
   assign left      = Invert ? ~left_q : left_q;
   assign total     = Invert ? ~total_q : total_q;
+  assign carry     = Invert ? ~carry_q : carry_q;
 
   // SETUP
   logic        [ByteCountWidth:0] end_offset;
@@ -59,15 +66,21 @@ module ond_dma_burst
 
   // BURST SPLIT
   // Bursts after the first start on a 16-beat boundary, so none crosses 4 KB.
+  // The step into the next page is taken a cycle later from a registered
+  // carry, to keep the page number increment off the burst address path.
   logic        [BurstBits-1:0] room;
   beat_count_t                 len;
-  beat_addr_t                  beat_addr_next;
+  logic        [ PageBits-1:0] in_page_next;
+  logic                        page_wrap;
+  page_t                       page_next;
 
   assign room = ~beat_addr[BurstBits-1:0];
   assign len = ((left - BeatCountWidth'(1)) < BeatCountWidth'(room))
       ? left - BeatCountWidth'(1)
       : BeatCountWidth'(room);
-  assign beat_addr_next = {beat_addr[BeatAddrWidth-1:BurstBits] + 1'b1, {BurstBits{1'b0}}};
+  assign {page_wrap, in_page_next} = {1'b0, beat_addr[PageBits-1:BurstBits], {BurstBits{1'b0}}}
+      + (PageBits + 1)'(1 << BurstBits);
+  assign page_next = beat_addr[BeatAddrWidth-1:PageBits] + page_t'(1);
 
   // REGISTERS
   logic [LogBeatBytes-1:0] offset_d;
@@ -75,6 +88,7 @@ module ond_dma_burst
   beat_addr_t beat_addr_d;
   beat_count_t left_d;
   beat_count_t total_d;
+  logic carry_d;
 
   always_comb begin
     offset_d    = offset;
@@ -82,6 +96,7 @@ module ond_dma_burst
     beat_addr_d = beat_addr;
     left_d      = left;
     total_d     = total;
+    carry_d     = 1'b0;
     if (start_i) begin
       offset_d    = addr_i[LogBeatBytes-1:0];
       bits_d      = bit_count_t'(count_i) * bit_count_t'(width_i);
@@ -90,9 +105,12 @@ module ond_dma_burst
     end else if (setup_q) begin
       left_d  = beats_needed;
       total_d = beats_needed;
+    end else if (carry) begin
+      beat_addr_d[BeatAddrWidth-1:PageBits] = page_next;
     end else if (next_i) begin
-      beat_addr_d = beat_addr_next;
-      left_d      = left - len - BeatCountWidth'(1);
+      beat_addr_d[PageBits-1:0] = in_page_next;
+      carry_d                   = page_wrap;
+      left_d                    = left - len - BeatCountWidth'(1);
     end
   end
 
@@ -103,6 +121,7 @@ module ond_dma_burst
       beat_addr_q <= Invert ? '1 : '0;
       left_q      <= Invert ? '1 : '0;
       total_q     <= Invert ? '1 : '0;
+      carry_q     <= Invert ? 1'b1 : 1'b0;
       setup_q     <= 1'b0;
     end else begin
       offset_q    <= Invert ? ~offset_d : offset_d;
@@ -110,14 +129,16 @@ module ond_dma_burst
       beat_addr_q <= Invert ? ~beat_addr_d : beat_addr_d;
       left_q      <= Invert ? ~left_d : left_d;
       total_q     <= Invert ? ~total_d : total_d;
+      carry_q     <= Invert ? ~carry_d : carry_d;
       setup_q     <= start_i;
     end
   end
 
   // OUTPUTS
-  assign valid_o = !setup_q && (left != '0);
-  assign addr_o  = {beat_addr, {LogBeatBytes{1'b0}}};
-  assign len_o   = 8'(len);
+  assign valid_o = !setup_q && !carry && (left != '0);
+  assign pending_o = setup_q || carry || (left != '0);
+  assign addr_o = {beat_addr, {LogBeatBytes{1'b0}}};
+  assign len_o = 8'(len);
   assign beats_o = total;
 
   // ASSERTIONS

@@ -30,8 +30,11 @@ module ond_dma_read
     output logic      [AxiDataWidth-1:0] desc_rsp_data_o,
     output logic                         desc_rsp_last_o,
     output logic      [             1:0] desc_rsp_resp_o,
+    output logic                         desc_fault_o,
     // transfer control
     input  logic                         active_i,           // out of reset
+    input  logic                         flush_i,            // bus counts disagree
+    input  logic                         flush_clear_i,      // bus quiet, counts restart
     input  logic                         start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  xfer_req_t                    req_i,              // command index unused on loads
@@ -56,6 +59,9 @@ module ond_dma_read
     output logic                         mismatch_stop_o,
     output logic                         last_taken_o,
     output logic                         bursts_pending_o,
+    output logic                         count_mismatch_o,
+    output logic                         progress_o,
+    output logic                         bus_wait_o,
     output logic                         idle_o,
     output logic                         dup_error_o
 );
@@ -64,7 +70,7 @@ module ond_dma_read
   localparam int unsigned QueueCountWidth = $clog2(AxiMaxOutstanding + 1);
   localparam int unsigned DescBeats = DescriptorBytes / AxiStrbWidth;
   localparam int unsigned LoadFifoDepth = 2;
-
+  localparam int unsigned DescBeatWidth = $clog2(DescBeats);
 
   typedef logic [GroupCountWidth-1:0] group_count_t;
   typedef logic [QueueCountWidth-1:0] queue_count_t;
@@ -129,9 +135,11 @@ module ond_dma_read
   logic               queue_head;  // read_kind_e
   queue_count_t       queue_count;
 
-  assign desc_req_ready_o = active_i && !ar_valid_q && !queue_full;
+  logic               desc_open_q;
+
+  assign desc_req_ready_o = active_i && !flush_i && !ar_valid_q && !queue_full && !desc_open_q;
   assign desc_take = desc_req_valid_i && desc_req_ready_o;
-  assign burst_take_o = running_i && burst_valid_i && !ar_valid_q && !queue_full
+  assign burst_take_o = running_i && !flush_i && burst_valid_i && !ar_valid_q && !queue_full
       && !desc_req_valid_i;
   assign ar_fire = ar_valid_q && m_axi_arready_i;
   assign ar_mismatch = (ar_addr_q != ~ar_addr_copy_q) || (ar_len_q != ~ar_len_copy_q);
@@ -184,7 +192,7 @@ module ond_dma_read
   ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(1'b0),
+      .clear_i(flush_clear_i),
       .push_i (desc_take || burst_take_o),
       .data_i (burst_take_o),
       .pop_i  (queue_pop),
@@ -194,16 +202,32 @@ module ond_dma_read
       .count_o(queue_count)
   );
 
+  // BUS COUNT COPIES (inverted)
+  queue_count_t queue_count_copy_q;
+  queue_count_t load_bursts_copy_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_bursts_q <= '0;
+      load_bursts_q      <= '0;
+      load_bursts_copy_q <= '1;
+      queue_count_copy_q <= '1;
+    end else if (flush_clear_i) begin
+      load_bursts_q      <= '0;
+      load_bursts_copy_q <= '1;
+      queue_count_copy_q <= '1;
     end else begin
       load_bursts_q <= load_bursts_q + queue_count_t'(burst_take_o)
           - queue_count_t'(queue_pop && r_head_load);
+      load_bursts_copy_q <= ~(~load_bursts_copy_q + queue_count_t'(burst_take_o)
+                              - queue_count_t'(queue_pop && r_head_load));
+      queue_count_copy_q <= ~(~queue_count_copy_q + queue_count_t'(desc_take || burst_take_o)
+                              - queue_count_t'(queue_pop));
     end
   end
 
   assign bursts_pending_o = (load_bursts_q != '0);
+  assign count_mismatch_o = (queue_count != ~queue_count_copy_q)
+      || (load_bursts_q != ~load_bursts_copy_q);
 
   // UNPACK (two copies)
   fill_t                      unpack_fill;
@@ -228,12 +252,15 @@ module ond_dma_read
   assign unpack_fill_after_pop = unpack_pop ? unpack_fill - unpack_group_bits : unpack_fill;
   assign unpack_room = (unpack_fill_after_pop <= fill_t'(AxiDataWidth));
 
-  // Beats of a stopped or aborted load are taken and dropped.
+  // Beats of a stopped or aborted load are taken and dropped, and so is
+  // every beat while the bus counts disagree.
   assign r_head_load = (queue_head == BurstLoad);
-  assign m_axi_rready_o = active_i && !queue_empty && (!r_head_load || !running_i || unpack_room);
+  assign m_axi_rready_o = active_i
+      && (flush_i || (!queue_empty && (!r_head_load || !running_i || unpack_room)));
   assign r_fire = m_axi_rvalid_i && m_axi_rready_o;
-  assign queue_pop = r_fire && m_axi_rlast_i;
-  assign unpack_push = r_fire && r_head_load && running_i && (m_axi_rresp_i == AxiRespOkay);
+  assign queue_pop = r_fire && m_axi_rlast_i && !queue_empty;
+  assign unpack_push = r_fire && r_head_load && running_i && !flush_i && !queue_empty
+      && (m_axi_rresp_i == AxiRespOkay);
 
   ond_dma_unpack #(
       .Invert(1'b0)
@@ -304,7 +331,8 @@ module ond_dma_read
   assign ld_fire = ld_valid_o && ld_ready_i;
 
   // TRANSFER EVENTS
-  assign error_beat_o = r_fire && r_head_load && running_i && (m_axi_rresp_i != AxiRespOkay);
+  assign error_beat_o = r_fire && r_head_load && running_i && !queue_empty
+      && (m_axi_rresp_i != AxiRespOkay);
   assign error_resp_o = m_axi_rresp_i;
   assign range_stop_o = running_i && !load_fifo_empty && load_fifo_head.out_of_range;
   assign mismatch_stop_o = running_i
@@ -313,13 +341,57 @@ module ond_dma_read
   assign last_taken_o = ld_fire && (groups_taken_q == groups_total_q - group_count_t'(1));
   assign load_flush = !running_i || error_beat_o || range_stop_o || mismatch_stop_o;
 
-  assign dup_error_o = (ar_fire && ar_mismatch) || (unpack_pop && load_fifo_in.mismatch);
+  assign dup_error_o = (ar_fire && ar_mismatch && (ar_kind_q == BurstLoad))
+      || (unpack_pop && load_fifo_in.mismatch);
 
   // DESCRIPTOR BEATS
-  logic                    desc_rsp_valid_q;
-  logic [AxiDataWidth-1:0] desc_rsp_data_q;
-  logic                    desc_rsp_last_q;
-  logic [             1:0] desc_rsp_resp_q;
+  // A descriptor whose fetch met a detection is still delivered in full, with
+  // desc_fault_o on its last beat, so that the ring manager fetches it again.
+  // Beats lost when the bus counts restart are made up as zeros.
+  logic                     desc_beat;
+  logic                     desc_fill_q;
+  logic [DescBeatWidth-1:0] desc_beat_q;
+  logic                     desc_fault_q;
+  logic                     desc_rsp_valid_q;
+  logic [ AxiDataWidth-1:0] desc_rsp_data_q;
+  logic                     desc_rsp_last_q;
+  logic [              1:0] desc_rsp_resp_q;
+  logic                     desc_rsp_fault_q;
+  logic                     desc_last;
+
+  assign desc_beat = (r_fire && !queue_empty && !r_head_load && !desc_fill_q) || desc_fill_q;
+  assign desc_last = (desc_beat_q == DescBeatWidth'(DescBeats - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_open_q  <= 1'b0;
+      desc_fill_q  <= 1'b0;
+      desc_beat_q  <= '0;
+      desc_fault_q <= 1'b0;
+    end else begin
+      if (desc_take) begin
+        desc_open_q <= 1'b1;
+      end else if (desc_beat && desc_last) begin
+        desc_open_q <= 1'b0;
+      end
+      if (flush_clear_i && desc_open_q && !(desc_beat && desc_last)) begin
+        desc_fill_q <= 1'b1;
+      end else if (desc_beat && desc_last) begin
+        desc_fill_q <= 1'b0;
+      end
+      if (desc_take) begin
+        desc_beat_q <= '0;
+      end else if (desc_beat) begin
+        desc_beat_q <= desc_beat_q + DescBeatWidth'(1);
+      end
+      if (desc_take) begin
+        desc_fault_q <= 1'b0;
+      end else if ((ar_fire && ar_mismatch && (ar_kind_q == BurstDesc))
+                   || (flush_i && desc_open_q)) begin
+        desc_fault_q <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,28 +399,35 @@ module ond_dma_read
       desc_rsp_data_q  <= '0;
       desc_rsp_last_q  <= 1'b0;
       desc_rsp_resp_q  <= AxiRespOkay;
+      desc_rsp_fault_q <= 1'b0;
     end else begin
-      desc_rsp_valid_q <= r_fire && !r_head_load;
-      if (r_fire && !r_head_load) begin
-        desc_rsp_data_q <= m_axi_rdata_i;
-        desc_rsp_last_q <= m_axi_rlast_i;
-        desc_rsp_resp_q <= m_axi_rresp_i;
+      desc_rsp_valid_q <= desc_beat && desc_open_q;
+      desc_rsp_fault_q <= desc_beat && desc_open_q && desc_last
+          && (desc_fault_q || desc_fill_q || flush_i);
+      if (desc_beat) begin
+        desc_rsp_data_q <= desc_fill_q ? '0 : m_axi_rdata_i;
+        desc_rsp_last_q <= desc_last;
+        desc_rsp_resp_q <= desc_fill_q ? AxiRespOkay : m_axi_rresp_i;
       end
     end
   end
 
   assign desc_rsp_valid_o = desc_rsp_valid_q;
-  assign desc_rsp_data_o = desc_rsp_data_q;
-  assign desc_rsp_last_o = desc_rsp_last_q;
-  assign desc_rsp_resp_o = desc_rsp_resp_q;
+  assign desc_rsp_data_o  = desc_rsp_data_q;
+  assign desc_rsp_last_o  = desc_rsp_last_q;
+  assign desc_rsp_resp_o  = desc_rsp_resp_q;
+  assign desc_fault_o     = desc_rsp_fault_q;
 
-  assign idle_o = !ar_valid_q && queue_empty && !desc_rsp_valid_q;
+  assign progress_o       = ar_fire || r_fire;
+  assign bus_wait_o       = (ar_valid_q && !m_axi_arready_i) || !queue_empty;
+  assign idle_o           = !ar_valid_q && queue_empty && !desc_rsp_valid_q && !desc_open_q;
 
   // ASSERTIONS
   `OND_ASSERT_HANDSHAKE(ArStable, m_axi_arvalid_o, m_axi_arready_i, {m_axi_araddr_o, m_axi_arlen_o})
   `OND_ASSERT(LoadStreamStable, (ld_valid_o && !ld_ready_i) |=> !enable_i || (ld_valid_o && $stable
                                 (ld_data_o)))
-  `OND_ASSERT(RBeatExpected, m_axi_rvalid_i |-> !queue_empty)
+  `OND_ASSERT(RBeatExpected, (m_axi_rvalid_i && !flush_i) |-> !queue_empty)
+  `OND_ASSERT(DescLastOnEighth, desc_rsp_valid_o |-> (desc_rsp_last_o == (desc_beat_q == '0)))
   `OND_ASSERT(RIdZero, m_axi_rvalid_i |-> (m_axi_rid_i == '0))
   `OND_ASSERT(LoadBurstsTracked, load_bursts_q <= queue_count)
   `OND_ASSERT(LoadFifoBounded, !(load_fifo_full && unpack_pop))

@@ -1,80 +1,78 @@
-// DMA write side: write address and data channels, responses and the store packer
+// DMA write side: write address, data and response channels for commits and records
 `include "ond_assert.svh"
 
 module ond_dma_write
   import ond_pkg::*;
 #(
-    localparam int unsigned BitCountWidth  = PosWidth + 1 + 6,
-    localparam int unsigned BeatCountWidth = BitCountWidth - 3 - LogBeatBytes + 1
+    localparam int unsigned WordWidth = AxiDataWidth + AxiStrbWidth,
+    localparam int unsigned QueueCountWidth = $clog2(AxiMaxOutstanding + 1)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // AXI4 write channels
-    output logic         [  AxiIdWidth-1:0] m_axi_awid_o,
-    output addr_t                           m_axi_awaddr_o,
-    output logic         [             7:0] m_axi_awlen_o,
-    output logic         [             2:0] m_axi_awsize_o,
-    output logic         [             1:0] m_axi_awburst_o,
-    output logic         [             3:0] m_axi_awcache_o,
-    output logic         [             2:0] m_axi_awprot_o,
-    output logic                            m_axi_awvalid_o,
-    input  logic                            m_axi_awready_i,
-    output logic         [AxiDataWidth-1:0] m_axi_wdata_o,
-    output logic         [AxiStrbWidth-1:0] m_axi_wstrb_o,
-    output logic                            m_axi_wlast_o,
-    output logic                            m_axi_wvalid_o,
-    input  logic                            m_axi_wready_i,
-    input  logic         [  AxiIdWidth-1:0] m_axi_bid_i,
-    input  logic         [             1:0] m_axi_bresp_i,
-    input  logic                            m_axi_bvalid_i,
-    output logic                            m_axi_bready_o,
+    output logic    [  AxiIdWidth-1:0] m_axi_awid_o,
+    output addr_t                      m_axi_awaddr_o,
+    output logic    [             7:0] m_axi_awlen_o,
+    output logic    [             2:0] m_axi_awsize_o,
+    output logic    [             1:0] m_axi_awburst_o,
+    output logic    [             3:0] m_axi_awcache_o,
+    output logic    [             2:0] m_axi_awprot_o,
+    output logic                       m_axi_awvalid_o,
+    input  logic                       m_axi_awready_i,
+    output logic    [AxiDataWidth-1:0] m_axi_wdata_o,
+    output logic    [AxiStrbWidth-1:0] m_axi_wstrb_o,
+    output logic                       m_axi_wlast_o,
+    output logic                       m_axi_wvalid_o,
+    input  logic                       m_axi_wready_i,
+    input  logic    [  AxiIdWidth-1:0] m_axi_bid_i,
+    input  logic    [             1:0] m_axi_bresp_i,
+    input  logic                       m_axi_bvalid_i,
+    output logic                       m_axi_bready_o,
     // completion records
-    input  logic                            rec_req_valid_i,
-    output logic                            rec_req_ready_o,
-    input  addr_t                           rec_req_addr_i,
-    input  record_t                         rec_req_data_i,
-    output logic                            rec_done_o,
-    output logic         [             1:0] rec_done_resp_o,
-    // transfer control
-    input  logic                            active_i,           // out of reset
-    input  logic                            start_i,
-    input  logic         [LogBeatBytes-1:0] offset_i,           // byte offset of the buffer
-    input  logic         [             5:0] width_i,
-    input  logic         [      PosWidth:0] count_i,
-    input  logic                            running_i,          // store in its run state, no abort
-    // burst generator copies
-    input  logic                            burst_valid_i,
-    input  addr_t                           burst_addr_i,
-    input  logic         [             7:0] burst_len_i,
-    input  addr_t                           burst_addr_copy_i,
-    input  logic         [             7:0] burst_len_copy_i,
-    output logic                            burst_take_o,
-    // store queue head
-    input  logic                            group_valid_i,
-    input  coef_t        [    NumLanes-1:0] group_data_i,
-    input  logic         [    NumLanes-1:0] group_poison_i,
-    output logic                            group_take_o,
-    // transfer results
-    output logic                            bursts_pending_o,
-    output logic                            address_pending_o,
-    output xfer_status_e                    status_o,
-    output logic                            partial_o,
-    output logic                            partial_abort_o,
-    output logic                            idle_o,
-    output logic                            dup_error_o
+    input  logic                       rec_req_valid_i,
+    output logic                       rec_req_ready_o,
+    input  addr_t                      rec_req_addr_i,
+    input  record_t                    rec_req_data_i,
+    output logic                       rec_done_o,
+    output logic    [             1:0] rec_done_resp_o,
+    // control
+    input  logic                       active_i,           // out of reset
+    input  logic                       flush_i,            // bus counts disagree
+    input  logic                       flush_clear_i,      // bus quiet, counts restart
+    input  logic                       stop_i,             // commit stopped, strobes off
+    // commit bursts
+    input  logic                       burst_valid_i,
+    input  addr_t                      burst_addr_i,
+    input  logic    [             7:0] burst_len_i,
+    input  addr_t                      burst_addr_copy_i,
+    input  logic    [             7:0] burst_len_copy_i,
+    input  logic    [             2:0] burst_command_i,
+    output logic                       burst_take_o,
+    // staged beats
+    input  logic                       beat_valid_i,
+    input  logic    [   WordWidth-1:0] beat_word_i,
+    input  logic                       beat_double_i,
+    output logic                       beat_pop_o,
+    // events
+    output logic                       store_detect_o,     // AW, W register or staging check
+    output logic                       record_detect_o,
+    output logic                       b_error_o,
+    output logic    [             1:0] b_error_resp_o,
+    output logic    [             2:0] b_error_command_o,
+    output logic                       strobe_sent_o,
+    output logic                       store_busy_o,
+    output logic    [             2:0] store_command_o,    // STORE of the burst in progress
+    output logic                       count_mismatch_o,
+    output logic                       progress_o,
+    output logic                       bus_wait_o,
+    output logic                       idle_o
 );
 
-  localparam int unsigned GroupCountWidth = PosWidth + 1;
-  localparam int unsigned FillWidth = $clog2(AxiDataWidth + NumLanes * RawWidth + 1);
-  localparam int unsigned QueueCountWidth = $clog2(AxiMaxOutstanding + 1);
   localparam int unsigned RecordBeats = RecordBytes / AxiStrbWidth;
-  localparam int unsigned BeatFifoDepth = 2;
+  localparam int unsigned WireWidth = 1 + WordWidth;  // {last, strobes, data}
+  localparam int unsigned WireCodeWidth = WireWidth + ecc_width(WireWidth);
 
-
-  typedef logic [BeatCountWidth-1:0] beat_count_t;
-  typedef logic [GroupCountWidth-1:0] group_count_t;
   typedef logic [QueueCountWidth-1:0] queue_count_t;
-  typedef logic [FillWidth-1:0] fill_t;
 
   typedef enum logic {
     BurstRecord = 1'b0,
@@ -83,65 +81,93 @@ module ond_dma_write
 
   typedef struct packed {
     write_kind_e kind;
+    logic [2:0]  command;
+    logic        bad;      // address failed its check while held
     logic [7:0]  len;
   } write_burst_t;
 
   typedef struct packed {
-    logic [AxiDataWidth-1:0] data;
-    logic [AxiStrbWidth-1:0] strb;
-    logic                    bad;
-  } store_beat_t;
+    write_kind_e kind;
+    logic [2:0]  command;
+    logic        bad;
+  } response_t;
 
   // WRITE ADDRESS
   // One response slot stays free for records, so a record never waits for the
-  // responses of store bursts.
+  // responses of store bursts. An AW is held for one cycle after it is loaded
+  // so that both copies are compared before AWVALID rises.
+  logic               aw_loaded_q;
   logic               aw_valid_q;
   addr_t              aw_addr_q;
   logic         [7:0] aw_len_q;
   write_kind_e        aw_kind_q;
+  logic         [2:0] aw_command_q;
   addr_t              aw_addr_copy_q;  // inverted
   logic         [7:0] aw_len_copy_q;  // inverted
-  logic               aw_fire;
+  logic               aw_bad_q;
+  logic               aw_free;
   logic               aw_mismatch;
+  logic               aw_fail;
+  logic               aw_drop;
+  logic               aw_fire;
   logic               rec_take;
   logic               rec_busy_q;
   record_t            rec_data_q;
   logic               response_queue_full;
   logic               response_queue_empty;
-  logic               response_queue_head;  // write_kind_e
+  response_t          response_queue_head;
   queue_count_t       response_queue_count;
 
-  assign rec_req_ready_o = active_i && !aw_valid_q && !response_queue_full && !rec_busy_q;
+  assign aw_free = !aw_loaded_q && !aw_valid_q;
+  assign rec_req_ready_o = active_i && !flush_i && aw_free && !response_queue_full && !rec_busy_q;
   assign rec_take = rec_req_valid_i && rec_req_ready_o;
-  assign burst_take_o = running_i && burst_valid_i && !aw_valid_q && !rec_req_valid_i
-      && (response_queue_count < queue_count_t'(AxiMaxOutstanding - 1));
+  assign burst_take_o = active_i && !flush_i && !stop_i && burst_valid_i && aw_free
+      && !rec_req_valid_i && (response_queue_count < queue_count_t'(AxiMaxOutstanding - 1));
   assign aw_fire = aw_valid_q && m_axi_awready_i;
   assign aw_mismatch = (aw_addr_q != ~aw_addr_copy_q) || (aw_len_q != ~aw_len_copy_q);
+  assign aw_fail = (aw_loaded_q || aw_valid_q) && aw_mismatch && !aw_bad_q;
+  assign aw_drop = aw_loaded_q && (aw_mismatch || flush_i || (stop_i && aw_kind_q == BurstStore));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      aw_loaded_q    <= 1'b0;
       aw_valid_q     <= 1'b0;
       aw_addr_q      <= '0;
       aw_len_q       <= '0;
       aw_kind_q      <= BurstRecord;
+      aw_command_q   <= '0;
       aw_addr_copy_q <= '1;
       aw_len_copy_q  <= '1;
-    end else if (rec_take) begin
-      aw_valid_q     <= 1'b1;
-      aw_addr_q      <= rec_req_addr_i;
-      aw_len_q       <= 8'(RecordBeats - 1);
-      aw_kind_q      <= BurstRecord;
-      aw_addr_copy_q <= ~rec_req_addr_i;
-      aw_len_copy_q  <= ~8'(RecordBeats - 1);
-    end else if (burst_take_o) begin
-      aw_valid_q     <= 1'b1;
-      aw_addr_q      <= burst_addr_i;
-      aw_len_q       <= burst_len_i;
-      aw_kind_q      <= BurstStore;
-      aw_addr_copy_q <= ~burst_addr_copy_i;
-      aw_len_copy_q  <= ~burst_len_copy_i;
-    end else if (aw_fire) begin
-      aw_valid_q <= 1'b0;
+      aw_bad_q       <= 1'b0;
+    end else begin
+      if (rec_take) begin
+        aw_loaded_q    <= 1'b1;
+        aw_addr_q      <= rec_req_addr_i;
+        aw_len_q       <= 8'(RecordBeats - 1);
+        aw_kind_q      <= BurstRecord;
+        aw_command_q   <= '0;
+        aw_addr_copy_q <= ~rec_req_addr_i;
+        aw_len_copy_q  <= ~8'(RecordBeats - 1);
+      end else if (burst_take_o) begin
+        aw_loaded_q    <= 1'b1;
+        aw_addr_q      <= burst_addr_i;
+        aw_len_q       <= burst_len_i;
+        aw_kind_q      <= BurstStore;
+        aw_command_q   <= burst_command_i;
+        aw_addr_copy_q <= ~burst_addr_copy_i;
+        aw_len_copy_q  <= ~burst_len_copy_i;
+      end else if (aw_loaded_q) begin
+        aw_loaded_q <= 1'b0;
+        aw_valid_q  <= !aw_drop;
+      end else if (aw_fire) begin
+        aw_valid_q <= 1'b0;
+      end
+
+      if (rec_take || burst_take_o || aw_fire) begin
+        aw_bad_q <= 1'b0;
+      end else if (aw_fail) begin
+        aw_bad_q <= 1'b1;
+      end
     end
   end
 
@@ -163,17 +189,22 @@ module ond_dma_write
   assign m_axi_awvalid_o = aw_valid_q;
 
   // BURSTS AWAITING DATA AND RESPONSE
+  // Both queues take a burst when its AW is accepted, with the length the bus
+  // saw, so the beats sent always match the burst even after a flip.
   write_burst_t write_queue_in;
   write_burst_t write_queue_head;
   logic         write_queue_empty;
   logic         write_queue_full;
   logic         write_queue_pop;
   queue_count_t write_queue_count;
+  response_t    response_queue_in;
   logic         b_fire;
-  queue_count_t store_bursts_q;
+  logic         b_pop;
 
-  assign write_queue_in.kind = rec_take ? BurstRecord : BurstStore;
-  assign write_queue_in.len  = rec_take ? 8'(RecordBeats - 1) : burst_len_i;
+  assign write_queue_in.kind    = aw_kind_q;
+  assign write_queue_in.command = aw_command_q;
+  assign write_queue_in.bad     = aw_bad_q || aw_mismatch;
+  assign write_queue_in.len     = aw_len_q;
 
   ond_fifo #(
       .Width($bits(write_burst_t)),
@@ -181,8 +212,8 @@ module ond_dma_write
   ) u_write_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (rec_take || burst_take_o),
+      .clear_i(flush_clear_i),
+      .push_i (aw_fire),
       .data_i (write_queue_in),
       .pop_i  (write_queue_pop),
       .data_o (write_queue_head),
@@ -191,346 +222,280 @@ module ond_dma_write
       .count_o(write_queue_count)
   );
 
-  assign m_axi_bready_o = active_i;
-  assign b_fire = m_axi_bvalid_i && m_axi_bready_o;
+  assign response_queue_in.kind    = aw_kind_q;
+  assign response_queue_in.command = aw_command_q;
+  assign response_queue_in.bad     = aw_bad_q || aw_mismatch;
+
+  // Responses with nothing owed are taken and dropped.
+  assign m_axi_bready_o            = active_i;
+  assign b_fire                    = m_axi_bvalid_i && m_axi_bready_o;
+  assign b_pop                     = b_fire && !response_queue_empty;
 
   ond_fifo #(
-      .Width(1),
+      .Width($bits(response_t)),
       .Depth(AxiMaxOutstanding)
   ) u_response_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (rec_take || burst_take_o),
-      .data_i (burst_take_o),
-      .pop_i  (b_fire),
+      .clear_i(flush_clear_i),
+      .push_i (aw_fire),
+      .data_i (response_queue_in),
+      .pop_i  (b_pop),
       .data_o (response_queue_head),
       .empty_o(response_queue_empty),
       .full_o (response_queue_full),
       .count_o(response_queue_count)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_bursts_q <= '0;
-    end else begin
-      store_bursts_q <= store_bursts_q + queue_count_t'(burst_take_o)
-          - queue_count_t'(b_fire && (response_queue_head == BurstStore));
-    end
-  end
+  // BUS COUNT COPIES (inverted)
+  queue_count_t write_queue_count_copy_q;
+  queue_count_t response_count_copy_q;
+  queue_count_t store_bursts_q;
+  queue_count_t store_bursts_copy_q;
+  logic         store_b_fire;
 
-  assign bursts_pending_o  = (store_bursts_q != '0);
-  assign address_pending_o = aw_valid_q;
-
-  // PACK (two copies)
-  fill_t                           pack_fill;
-  fill_t                           pack_fill_copy;
-  beat_count_t                     pack_beats;
-  beat_count_t                     pack_beats_copy;
-  logic         [AxiDataWidth-1:0] pack_data;
-  logic         [AxiDataWidth-1:0] pack_data_copy;
-  logic         [AxiStrbWidth-1:0] pack_strb;
-  logic         [AxiStrbWidth-1:0] pack_strb_copy;
-  logic                            pack_poison;
-  logic                            pack_poison_copy;
-  logic                            pack_last;
-  logic                            pack_last_copy;
-  logic                            pack_mismatch;
-  logic                            group_valid_q;
-  group_count_t                    groups_total_q;
-  group_count_t                    groups_loaded_q;
-  group_count_t                    groups_pushed_q;
-  logic                            group_push;
-  logic                            beat_emit;
-  logic         [             1:0] beat_fifo_count;
-
-  // The last beat of a store leaves with whatever the buffer holds.
-  assign beat_emit = running_i && (beat_fifo_count < 2'(BeatFifoDepth))
-      && ((pack_fill >= fill_t'(AxiDataWidth))
-          || ((groups_pushed_q == groups_total_q) && (pack_fill != '0)));
-  assign group_push = running_i && group_valid_q
-      && ((pack_fill < fill_t'(AxiDataWidth)) || beat_emit);
-  assign group_take_o = running_i && group_valid_i && (!group_valid_q || group_push)
-      && (groups_loaded_q != groups_total_q);
+  assign store_b_fire = b_pop && (response_queue_head.kind == BurstStore);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_valid_q   <= 1'b0;
-      groups_total_q  <= '0;
-      groups_loaded_q <= '0;
-      groups_pushed_q <= '0;
-    end else if (start_i) begin
-      group_valid_q   <= 1'b0;
-      groups_total_q  <= group_count_t'(count_i >> LogNumLanes);
-      groups_loaded_q <= '0;
-      groups_pushed_q <= '0;
+      write_queue_count_copy_q <= '1;
+      response_count_copy_q    <= '1;
+      store_bursts_q           <= '0;
+      store_bursts_copy_q      <= '1;
+    end else if (flush_clear_i) begin
+      write_queue_count_copy_q <= '1;
+      response_count_copy_q    <= '1;
+      store_bursts_q           <= '0;
+      store_bursts_copy_q      <= '1;
     end else begin
-      if (!running_i) begin
-        group_valid_q <= 1'b0;
-      end else if (group_take_o) begin
-        group_valid_q <= 1'b1;
-      end else if (group_push) begin
-        group_valid_q <= 1'b0;
-      end
-      if (group_take_o) begin
-        groups_loaded_q <= groups_loaded_q + group_count_t'(1);
-      end
-      if (group_push) begin
-        groups_pushed_q <= groups_pushed_q + group_count_t'(1);
-      end
+      write_queue_count_copy_q <= ~(~write_queue_count_copy_q + queue_count_t'(aw_fire)
+                                    - queue_count_t'(write_queue_pop));
+      response_count_copy_q <= ~(~response_count_copy_q + queue_count_t'(aw_fire)
+                                 - queue_count_t'(b_pop));
+      store_bursts_q <= store_bursts_q + queue_count_t'(aw_fire && (aw_kind_q == BurstStore))
+          - queue_count_t'(store_b_fire);
+      store_bursts_copy_q <= ~(~store_bursts_copy_q
+                               + queue_count_t'(aw_fire && (aw_kind_q == BurstStore))
+                               - queue_count_t'(store_b_fire));
     end
   end
-
-  ond_dma_pack #(
-      .Invert(1'b0)
-  ) u_pack (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .offset_i     (offset_i),
-      .width_i      (width_i),
-      .count_i      (count_i),
-      .load_i       (group_take_o),
-      .data_i       (group_data_i),
-      .poison_i     (group_poison_i),
-      .push_i       (group_push),
-      .emit_i       (beat_emit),
-      .fill_o       (pack_fill),
-      .beats_o      (pack_beats),
-      .beat_data_o  (pack_data),
-      .beat_strb_o  (pack_strb),
-      .beat_poison_o(pack_poison),
-      .beat_last_o  (pack_last)
-  );
-
-  ond_dma_pack #(
-      .Invert(1'b1)
-  ) u_pack_copy (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .offset_i     (offset_i),
-      .width_i      (width_i),
-      .count_i      (count_i),
-      .load_i       (group_take_o),
-      .data_i       (group_data_i),
-      .poison_i     (group_poison_i),
-      .push_i       (group_push),
-      .emit_i       (beat_emit),
-      .fill_o       (pack_fill_copy),
-      .beats_o      (pack_beats_copy),
-      .beat_data_o  (pack_data_copy),
-      .beat_strb_o  (pack_strb_copy),
-      .beat_poison_o(pack_poison_copy),
-      .beat_last_o  (pack_last_copy)
-  );
-
-  assign pack_mismatch = (pack_data != pack_data_copy) || (pack_strb != pack_strb_copy)
-      || (pack_last != pack_last_copy) || (pack_fill != pack_fill_copy)
-      || (pack_beats != pack_beats_copy);
-
-  // STORE BEATS
-  // A beat that is poisoned or fails the copy compare marks itself and every
-  // later beat of the store, so none of them carries strobes.
-  store_beat_t beat_fifo_in;
-  store_beat_t beat_fifo_head;
-  logic        beat_fifo_empty;
-  logic        beat_fifo_full;
-  logic        beat_fifo_pop;
-  logic        pack_bad_q;
-
-  assign beat_fifo_in.data = pack_data;
-  assign beat_fifo_in.strb = pack_strb;
-  assign beat_fifo_in.bad  = pack_bad_q || pack_mismatch || pack_poison || pack_poison_copy;
-
-  ond_fifo #(
-      .Width($bits(store_beat_t)),
-      .Depth(BeatFifoDepth)
-  ) u_beat_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(!running_i),
-      .push_i (beat_emit),
-      .data_i (beat_fifo_in),
-      .pop_i  (beat_fifo_pop),
-      .data_o (beat_fifo_head),
-      .empty_o(beat_fifo_empty),
-      .full_o (beat_fifo_full),
-      .count_o(beat_fifo_count)
-  );
 
   // WRITE DATA
-  // Beats owed for a store that is no longer running go out as zeros with no
-  // strobes. A bus error or an address copy mismatch suppresses the strobes
-  // of every beat that leaves after it.
-  logic                    w_valid_q;
-  logic [AxiDataWidth-1:0] w_data_q;
-  logic [AxiStrbWidth-1:0] w_strb_q;
-  logic                    w_last_q;
-  logic [             7:0] w_beat_q;
-  logic                    w_load;
-  logic                    w_head_record;
-  logic                    w_last;
-  logic                    w_suppress_q;
-  logic [AxiDataWidth-1:0] w_data_d;
-  logic [AxiStrbWidth-1:0] w_strb_d;
-  logic                    store_beat_sent;
-  logic                    store_beat_written;
+  // The W register holds each beat with check bits over data, strobes and
+  // last. Strobes are taken from the beat only while the commit runs and its
+  // staging word decoded clean, so every owed beat after a stop goes out
+  // with no strobes.
+  logic                                      w_valid_q;
+  logic        [           AxiDataWidth-1:0] w_data_q;
+  logic        [           AxiStrbWidth-1:0] w_strb_q;
+  logic                                      w_last_q;
+  logic        [WireCodeWidth-WireWidth-1:0] w_check_q;
+  write_kind_e                               w_kind_q;
+  logic        [                        7:0] w_beat_q;
+  logic        [                        7:0] w_beat_copy_q;  // inverted
+  logic                                      w_load;
+  logic                                      w_head_record;
+  logic                                      w_suppress;
+  logic                                      w_last;
+  logic        [           AxiDataWidth-1:0] w_data_d;
+  logic        [           AxiStrbWidth-1:0] w_strb_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The encoder passes its data through; only the check bits are kept.
+  logic        [          WireCodeWidth-1:0] w_code_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                      w_double;
+  logic                                      w_fire;
+  logic                                      w_fail;
+  logic                                      store_detect;
 
   assign w_head_record = (write_queue_head.kind == BurstRecord);
+  assign w_suppress = flush_i || write_queue_head.bad
+      || (!w_head_record && (stop_i || store_detect));
   assign w_load = (!w_valid_q || m_axi_wready_i) && !write_queue_empty
-      && (w_head_record || !running_i || !beat_fifo_empty);
+      && (w_head_record || w_suppress || beat_valid_i);
   assign w_last = (w_beat_q == write_queue_head.len);
   assign write_queue_pop = w_load && w_last;
-  assign beat_fifo_pop = w_load && !w_head_record && running_i;
+  assign beat_pop_o = w_load && !w_head_record && !w_suppress;
+  assign w_double = beat_pop_o && beat_double_i;
 
   always_comb begin
     w_data_d = '0;
     w_strb_d = '0;
     if (w_head_record) begin
       w_data_d = AxiDataWidth'(rec_data_q >> (32'(w_beat_q) * AxiDataWidth));
-      w_strb_d = '1;
-    end else if (running_i) begin
-      w_data_d = beat_fifo_head.data;
-      if (!beat_fifo_head.bad && !w_suppress_q) begin
-        w_strb_d = beat_fifo_head.strb;
+      if (!w_suppress) begin
+        w_strb_d = '1;
+      end
+    end else if (!w_suppress) begin
+      w_data_d = beat_word_i[AxiDataWidth-1:0];
+      if (!beat_double_i) begin
+        w_strb_d = beat_word_i[AxiDataWidth+:AxiStrbWidth];
       end
     end
   end
 
-  assign store_beat_sent    = w_load && !w_head_record;
-  assign store_beat_written = store_beat_sent && (w_strb_d != '0);
+  ond_secded_enc #(
+      .DataWidth(WireWidth)
+  ) u_wire_enc (
+      .data_i({w_last, w_strb_d, w_data_d}),
+      .code_o(w_code_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_data_q  <= '0;
-      w_strb_q  <= '0;
-      w_last_q  <= 1'b0;
-      w_beat_q  <= '0;
-    end else if (w_load) begin
-      w_valid_q <= 1'b1;
-      w_data_q  <= w_data_d;
-      w_strb_q  <= w_strb_d;
-      w_last_q  <= w_last;
-      w_beat_q  <= w_last ? '0 : w_beat_q + 8'd1;
-    end else if (m_axi_wready_i) begin
-      w_valid_q <= 1'b0;
+      w_valid_q     <= 1'b0;
+      w_data_q      <= '0;
+      w_strb_q      <= '0;
+      w_last_q      <= 1'b0;
+      w_check_q     <= '0;
+      w_kind_q      <= BurstRecord;
+      w_beat_q      <= '0;
+      w_beat_copy_q <= '1;
+    end else begin
+      if (w_load) begin
+        w_valid_q     <= 1'b1;
+        w_data_q      <= w_data_d;
+        w_strb_q      <= w_strb_d;
+        w_last_q      <= w_last;
+        w_check_q     <= w_code_d[WireCodeWidth-1:WireWidth];
+        w_kind_q      <= write_queue_head.kind;
+        w_beat_q      <= w_last ? '0 : w_beat_q + 8'd1;
+        w_beat_copy_q <= ~((~w_beat_copy_q == write_queue_head.len) ? '0 : ~w_beat_copy_q + 8'd1);
+      end else if (m_axi_wready_i) begin
+        w_valid_q <= 1'b0;
+      end
+      if (flush_clear_i) begin
+        w_beat_q      <= '0;
+        w_beat_copy_q <= '1;
+      end
     end
   end
 
+  // W REGISTER CHECK
+  // A W register that fails its check has its strobes cut at the port in
+  // the same cycle, so the flipped beat writes nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WireCodeWidth-1:0] w_code_now;  // check bits only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     w_bad;
+  logic                     w_bad_seen_q;
+
+  ond_secded_enc #(
+      .DataWidth(WireWidth)
+  ) u_wire_check (
+      .data_i({w_last_q, w_strb_q, w_data_q}),
+      .code_o(w_code_now)
+  );
+
+  assign w_bad  = w_valid_q && (w_code_now[WireCodeWidth-1:WireWidth] != w_check_q);
+  assign w_fire = w_valid_q && m_axi_wready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_busy_q <= 1'b0;
-    end else if (rec_take) begin
-      rec_busy_q <= 1'b1;
-    end else if (write_queue_pop && w_head_record) begin
-      rec_busy_q <= 1'b0;
+      w_bad_seen_q <= 1'b0;
+    end else if (w_load) begin
+      w_bad_seen_q <= 1'b0;
+    end else if (w_bad) begin
+      w_bad_seen_q <= 1'b1;
     end
   end
 
   assign m_axi_wdata_o  = w_data_q;
-  assign m_axi_wstrb_o  = w_strb_q;
+  assign m_axi_wstrb_o  = w_bad ? '0 : w_strb_q;
   assign m_axi_wlast_o  = w_last_q;
   assign m_axi_wvalid_o = w_valid_q;
 
-  // RECORD RESPONSES
+  // RECORDS
+  // A record whose address fails its check before AWVALID is dropped and
+  // reported as a slave error, as is one whose address or beat failed later.
   logic       rec_done_q;
   logic [1:0] rec_done_resp_q;
+  logic       rec_b_fire;
+  logic       rec_drop;
+  logic       rec_w_bad_q;
+  logic       rec_open_q;
+
+  assign rec_b_fire = b_pop && (response_queue_head.kind == BurstRecord);
+  assign rec_drop   = aw_loaded_q && (aw_kind_q == BurstRecord) && aw_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rec_busy_q      <= 1'b0;
+      rec_open_q      <= 1'b0;
+      rec_w_bad_q     <= 1'b0;
       rec_done_q      <= 1'b0;
       rec_done_resp_q <= AxiRespOkay;
     end else begin
-      rec_done_q <= b_fire && (response_queue_head == BurstRecord);
-      if (b_fire && (response_queue_head == BurstRecord)) begin
-        rec_done_resp_q <= m_axi_bresp_i;
+      if (rec_take) begin
+        rec_busy_q <= 1'b1;
+      end else if ((write_queue_pop && w_head_record) || rec_drop || flush_clear_i) begin
+        rec_busy_q <= 1'b0;
+      end
+      if (rec_take) begin
+        rec_open_q <= 1'b1;
+      end else if (rec_b_fire || rec_drop || flush_clear_i) begin
+        rec_open_q <= 1'b0;
+      end
+      if (rec_take) begin
+        rec_w_bad_q <= 1'b0;
+      end else if (w_bad && (w_kind_q == BurstRecord)) begin
+        rec_w_bad_q <= 1'b1;
+      end
+      rec_done_q <= rec_b_fire || rec_drop || (flush_clear_i && rec_open_q);
+      if (rec_b_fire) begin
+        rec_done_resp_q <= (response_queue_head.bad || rec_w_bad_q) ? AxiRespSlvErr : m_axi_bresp_i;
+      end else if (rec_drop || (flush_clear_i && rec_open_q)) begin
+        rec_done_resp_q <= AxiRespSlvErr;
       end
     end
   end
 
-  assign rec_done_o      = rec_done_q;
+  assign rec_done_o = rec_done_q;
   assign rec_done_resp_o = rec_done_resp_q;
 
-  // STORE RESULT
-  logic         store_b_error;
-  logic         error_q;
-  xfer_status_e error_status_q;
-  logic         mismatch_q;
-  logic         written_any_q;
-  logic         suppressed_any_q;
-  beat_count_t  beats_sent_q;
+  // EVENTS
+  assign w_fail = w_bad && !w_bad_seen_q;
 
-  assign store_b_error = b_fire && (response_queue_head == BurstStore)
-      && (m_axi_bresp_i != AxiRespOkay);
+  // Double errors are left out here, as they depend on the beat being loaded.
+  assign store_detect = (aw_fail && (aw_kind_q == BurstStore))
+      || (w_fail && (w_kind_q == BurstStore));
+  assign store_detect_o = store_detect || w_double;
+  assign record_detect_o = (aw_fail && (aw_kind_q == BurstRecord))
+      || (w_fail && (w_kind_q == BurstRecord));
+  assign b_error_o = store_b_fire && (m_axi_bresp_i != AxiRespOkay);
+  assign b_error_resp_o = m_axi_bresp_i;
+  assign b_error_command_o = response_queue_head.command;
+  assign strobe_sent_o = w_fire && (w_kind_q == BurstStore) && (m_axi_wstrb_o != '0);
+  assign store_busy_o = ((aw_loaded_q || aw_valid_q) && (aw_kind_q == BurstStore))
+      || (store_bursts_q != '0);
+  assign store_command_o = (!write_queue_empty && !w_head_record) ? write_queue_head.command
+                                                                 : aw_command_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pack_bad_q       <= 1'b0;
-      w_suppress_q     <= 1'b0;
-      error_q          <= 1'b0;
-      error_status_q   <= XferOk;
-      mismatch_q       <= 1'b0;
-      written_any_q    <= 1'b0;
-      suppressed_any_q <= 1'b0;
-      beats_sent_q     <= '0;
-    end else if (start_i) begin
-      pack_bad_q       <= 1'b0;
-      w_suppress_q     <= 1'b0;
-      error_q          <= 1'b0;
-      error_status_q   <= XferOk;
-      mismatch_q       <= 1'b0;
-      written_any_q    <= 1'b0;
-      suppressed_any_q <= 1'b0;
-      beats_sent_q     <= '0;
-    end else begin
-      if (beat_emit && beat_fifo_in.bad) begin
-        pack_bad_q <= 1'b1;
-        mismatch_q <= 1'b1;
-      end
-      if (aw_fire && (aw_kind_q == BurstStore) && aw_mismatch) begin
-        w_suppress_q <= 1'b1;
-        mismatch_q   <= 1'b1;
-      end
-      if (store_b_error) begin
-        w_suppress_q <= 1'b1;
-        if (!error_q) begin
-          error_q        <= 1'b1;
-          error_status_q <= (m_axi_bresp_i == AxiRespDecErr) ? XferDecErr : XferSlvErr;
-        end
-      end
-      if (store_beat_sent) begin
-        beats_sent_q <= beats_sent_q + beat_count_t'(1);
-      end
-      if (store_beat_written) begin
-        written_any_q <= 1'b1;
-      end
-      if (store_beat_sent && !store_beat_written) begin
-        suppressed_any_q <= 1'b1;
-      end
-    end
-  end
+  assign count_mismatch_o = (write_queue_count != ~write_queue_count_copy_q)
+      || (response_queue_count != ~response_count_copy_q)
+      || (store_bursts_q != ~store_bursts_copy_q) || (w_beat_q != ~w_beat_copy_q);
 
-  assign status_o = error_q ? error_status_q : (mismatch_q ? XferMismatch : XferOk);
-  assign partial_o = written_any_q && suppressed_any_q;
-  assign partial_abort_o = written_any_q && (suppressed_any_q || (beats_sent_q != pack_beats));
-
-  assign dup_error_o = (aw_fire && aw_mismatch) || (beat_emit && pack_mismatch);
-
-  assign idle_o = !aw_valid_q && write_queue_empty && response_queue_empty && !w_valid_q
-      && !rec_busy_q;
+  assign progress_o = aw_fire || w_fire || b_fire;
+  assign bus_wait_o = (aw_valid_q && !m_axi_awready_i) || (w_valid_q && !m_axi_wready_i)
+      || !response_queue_empty;
+  assign idle_o = aw_free && write_queue_empty && response_queue_empty && !w_valid_q && !rec_busy_q;
 
   // ASSERTIONS
   `OND_ASSERT_HANDSHAKE(AwStable, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awaddr_o, m_axi_awlen_o})
-  `OND_ASSERT_HANDSHAKE(WStable, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
-                                                                  m_axi_wlast_o})
-  `OND_ASSERT(BResponseExpected, m_axi_bvalid_i |-> !response_queue_empty)
+  `OND_ASSERT(WStable,
+              (m_axi_wvalid_o && !m_axi_wready_i && !w_bad) |=> (m_axi_wvalid_o && (w_bad || $stable
+              ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))))
+  `OND_ASSERT(AwValidAfterCheck, $rose(aw_valid_q) |-> $past(aw_loaded_q && !aw_mismatch))
+  `OND_ASSERT(WBeatHasBurst, w_load |-> !write_queue_empty)
+  `OND_ASSERT(WLastEndsBurst, w_load |-> (w_last == (w_beat_q == write_queue_head.len)))
+  `OND_ASSERT(WBeatWithinBurst, !write_queue_empty |-> (w_beat_q <= write_queue_head.len))
   `OND_ASSERT(BIdZero, m_axi_bvalid_i |-> (m_axi_bid_i == '0))
+  `OND_ASSERT(BResponseExpected, (m_axi_bvalid_i && !flush_i) |-> !response_queue_empty)
   `OND_ASSERT(StoreBurstsTracked, store_bursts_q <= response_queue_count)
   `OND_ASSERT(DataBeforeResponse, write_queue_count <= response_queue_count)
-  `OND_ASSERT(WriteQueueBounded, !(write_queue_full && (rec_take || burst_take_o)))
-  `OND_ASSERT(BeatFifoBounded, !(beat_fifo_full && beat_emit))
+  `OND_ASSERT(WriteQueueBounded, !(write_queue_full && aw_fire))
+  `OND_ASSERT(ResponseQueueBounded, !(response_queue_full && aw_fire))
+  `OND_ASSERT(OneAwAtATime, !(aw_loaded_q && aw_valid_q))
   `OND_ASSERT(RecordRequestStable, (rec_req_valid_i && !rec_req_ready_o) |=> rec_req_valid_i)
   `OND_ASSERT_KNOWN(WriteControlKnown, 1'b1, {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_bready_o,
                                               rec_done_o})

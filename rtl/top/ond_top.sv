@@ -243,6 +243,17 @@ module ond_top
   );
 
   // DMA
+  logic                            dma_stage_clear;
+  logic                            dma_commit;
+  logic                            dma_commit_busy;
+  logic                            dma_commit_done;
+  xfer_status_e                    dma_commit_status;
+  logic                            dma_commit_partial;
+  logic         [             2:0] dma_commit_command;
+  logic                            dma_progress;
+  logic                            dma_bus_wait;
+  logic                            dma_desc_fault;
+
   ond_dma u_dma (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -297,7 +308,6 @@ module ond_top
       .xfer_req_i      (xfer_req),
       .xfer_done_o     (xfer_done),
       .xfer_status_o   (xfer_status),
-      .xfer_partial_o  (xfer_partial),
       .ld_valid_o      (ld_valid),
       .ld_ready_i      (ld_ready),
       .ld_data_o       (ld_data),
@@ -306,9 +316,19 @@ module ond_top
       .st_poison_i     (st_poison),
       .st_residue_i    (st_residue),
       .st_credit_o     (st_credit),
+      .stage_clear_i   (dma_stage_clear),
+      .commit_i        (dma_commit),
+      .commit_busy_o   (dma_commit_busy),
+      .commit_done_o   (dma_commit_done),
+      .commit_status_o (dma_commit_status),
+      .commit_partial_o(dma_commit_partial),
+      .commit_command_o(dma_commit_command),
       .abort_i         (dma_abort),
       .idle_o          (dma_idle),
-      .err_dup_o       (dma_err_dup)
+      .err_dup_o       (dma_err_dup),
+      .desc_fault_o    (dma_desc_fault),
+      .progress_o      (dma_progress),
+      .bus_wait_o      (dma_bus_wait)
   );
 
   // Stores take lane output 0 of the cycle that the sequencer marks

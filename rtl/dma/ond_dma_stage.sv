@@ -1,0 +1,346 @@
+// Store staging: pack copies, staging RAM with SECDED and the list of staged STOREs
+`include "ond_assert.svh"
+
+module ond_dma_stage
+  import ond_pkg::*;
+#(
+    localparam int unsigned BitCountWidth = PosWidth + 1 + 6,
+    localparam int unsigned BeatCountWidth = BitCountWidth - 3 - LogBeatBytes + 1,
+    localparam int unsigned WordWidth = AxiDataWidth + AxiStrbWidth,
+    localparam int unsigned CodeWidth = WordWidth + ecc_width(WordWidth),
+    localparam int unsigned EntryIndexWidth = $clog2(MaxCommands + 1)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // staging of one STORE
+    input  logic                            clear_i,         // forget every staged STORE
+    input  logic                            start_i,
+    input  xfer_req_t                       req_i,
+    input  logic                            running_i,       // store running, no abort
+    input  logic                            group_valid_i,
+    input  coef_t     [       NumLanes-1:0] group_data_i,
+    input  logic      [       NumLanes-1:0] group_poison_i,
+    output logic                            group_take_o,
+    output logic                            complete_o,      // every beat staged
+    output logic                            store_bad_o,     // this STORE had a detection
+    output logic                            staged_bad_o,    // some staged STORE had one
+    output logic                            write_o,         // staging write this cycle
+    output logic                            dup_error_o,
+    // staged list, read by the commit
+    output logic      [EntryIndexWidth-1:0] entries_o,
+    output logic      [EntryIndexWidth-1:0] entries_copy_o,
+    input  logic      [                2:0] entry_index_i,
+    output xfer_req_t                       entry_o,
+    output xfer_req_t                       entry_copy_o,
+    // staged beats in order, read by the commit
+    input  logic                            read_start_i,
+    input  logic                            read_enable_i,
+    output logic                            beat_valid_o,
+    output logic      [      WordWidth-1:0] beat_word_o,     // {strobes, data}
+    output logic                            beat_double_o,
+    input  logic                            beat_pop_i,
+    output logic                            read_done_o,     // every staged beat read
+    output logic                            pointer_error_o
+);
+
+  localparam int unsigned GroupCountWidth = PosWidth + 1;
+  localparam int unsigned FillWidth = $clog2(AxiDataWidth + NumLanes * RawWidth + 1);
+  localparam int unsigned PrefetchDepth = 3;
+  localparam int unsigned PrefetchCountWidth = $clog2(PrefetchDepth + 1);
+
+  typedef logic [GroupCountWidth-1:0] group_count_t;
+  typedef logic [FillWidth-1:0] fill_t;
+  typedef logic [BeatCountWidth-1:0] beat_count_t;
+  typedef logic [StagingAddrWidth-1:0] stage_addr_t;
+
+  // GROUP STAGE
+  logic         group_valid_q;
+  group_count_t groups_total_q;
+  group_count_t groups_loaded_q;
+  group_count_t groups_pushed_q;
+  logic         group_push;
+  logic         beat_emit;
+  fill_t        pack_fill;
+
+  assign beat_emit = running_i
+      && ((pack_fill >= fill_t'(AxiDataWidth))
+          || ((groups_pushed_q == groups_total_q) && (pack_fill != '0)));
+  assign group_push = running_i && group_valid_q
+      && ((pack_fill < fill_t'(AxiDataWidth)) || beat_emit);
+  assign group_take_o = running_i && group_valid_i && (!group_valid_q || group_push)
+      && (groups_loaded_q != groups_total_q);
+  assign complete_o = (groups_pushed_q == groups_total_q) && (pack_fill == '0) && !group_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_q   <= 1'b0;
+      groups_total_q  <= '0;
+      groups_loaded_q <= '0;
+      groups_pushed_q <= '0;
+    end else if (start_i) begin
+      group_valid_q   <= 1'b0;
+      groups_total_q  <= group_count_t'(req_i.count >> LogNumLanes);
+      groups_loaded_q <= '0;
+      groups_pushed_q <= '0;
+    end else begin
+      if (!running_i) begin
+        group_valid_q <= 1'b0;
+      end else if (group_take_o) begin
+        group_valid_q <= 1'b1;
+      end else if (group_push) begin
+        group_valid_q <= 1'b0;
+      end
+      if (group_take_o) begin
+        groups_loaded_q <= groups_loaded_q + group_count_t'(1);
+      end
+      if (group_push) begin
+        groups_pushed_q <= groups_pushed_q + group_count_t'(1);
+      end
+    end
+  end
+
+  // PACK (two copies)
+  fill_t                          pack_fill_copy;
+  beat_count_t                    pack_beats;
+  beat_count_t                    pack_beats_copy;
+  logic        [AxiDataWidth-1:0] pack_data;
+  logic        [AxiDataWidth-1:0] pack_data_copy;
+  logic        [AxiStrbWidth-1:0] pack_strb;
+  logic        [AxiStrbWidth-1:0] pack_strb_copy;
+  logic                           pack_poison;
+  logic                           pack_poison_copy;
+  logic                           pack_last;
+  logic                           pack_last_copy;
+  logic                           pack_mismatch;
+
+  ond_dma_pack #(
+      .Invert(1'b0)
+  ) u_pack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i),
+      .offset_i     (req_i.addr[LogBeatBytes-1:0]),
+      .width_i      (req_i.width),
+      .count_i      (req_i.count),
+      .load_i       (group_take_o),
+      .data_i       (group_data_i),
+      .poison_i     (group_poison_i),
+      .push_i       (group_push),
+      .emit_i       (beat_emit),
+      .fill_o       (pack_fill),
+      .beats_o      (pack_beats),
+      .beat_data_o  (pack_data),
+      .beat_strb_o  (pack_strb),
+      .beat_poison_o(pack_poison),
+      .beat_last_o  (pack_last)
+  );
+
+  ond_dma_pack #(
+      .Invert(1'b1)
+  ) u_pack_copy (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i),
+      .offset_i     (req_i.addr[LogBeatBytes-1:0]),
+      .width_i      (req_i.width),
+      .count_i      (req_i.count),
+      .load_i       (group_take_o),
+      .data_i       (group_data_i),
+      .poison_i     (group_poison_i),
+      .push_i       (group_push),
+      .emit_i       (beat_emit),
+      .fill_o       (pack_fill_copy),
+      .beats_o      (pack_beats_copy),
+      .beat_data_o  (pack_data_copy),
+      .beat_strb_o  (pack_strb_copy),
+      .beat_poison_o(pack_poison_copy),
+      .beat_last_o  (pack_last_copy)
+  );
+
+  assign pack_mismatch = (pack_data != pack_data_copy) || (pack_strb != pack_strb_copy)
+      || (pack_last != pack_last_copy) || (pack_fill != pack_fill_copy)
+      || (pack_beats != pack_beats_copy);
+
+  // STAGING WRITE
+  // The write pointer is kept in two copies, the second inverted.
+  stage_addr_t                 write_ptr_q;
+  stage_addr_t                 write_ptr_copy_q;
+  logic                        write_full;
+  logic                        write_ptr_mismatch;
+  logic        [CodeWidth-1:0] write_code;
+  logic                        store_bad_q;
+  logic                        staged_bad_q;
+  logic                        beat_bad;
+
+  assign write_full = (write_ptr_q >= stage_addr_t'(StagingBeats));
+  assign write_ptr_mismatch = (write_ptr_q != ~write_ptr_copy_q);
+  assign write_o = beat_emit && !write_full;
+  assign beat_bad = beat_emit
+      && (pack_mismatch || pack_poison || pack_poison_copy || write_full || write_ptr_mismatch);
+
+  ond_secded_enc #(
+      .DataWidth(WordWidth)
+  ) u_write_enc (
+      .data_i({pack_strb, pack_data}),
+      .code_o(write_code)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q      <= '0;
+      write_ptr_copy_q <= '1;
+      store_bad_q      <= 1'b0;
+      staged_bad_q     <= 1'b0;
+    end else begin
+      if (clear_i) begin
+        write_ptr_q      <= '0;
+        write_ptr_copy_q <= '1;
+      end else if (write_o) begin
+        write_ptr_q      <= write_ptr_q + stage_addr_t'(1);
+        write_ptr_copy_q <= ~(~write_ptr_copy_q + stage_addr_t'(1));
+      end
+      if (start_i) begin
+        store_bad_q <= 1'b0;
+      end else if (beat_bad) begin
+        store_bad_q <= 1'b1;
+      end
+      if (clear_i) begin
+        staged_bad_q <= 1'b0;
+      end else if (beat_bad) begin
+        staged_bad_q <= 1'b1;
+      end
+    end
+  end
+
+  assign store_bad_o  = store_bad_q;
+  assign staged_bad_o = staged_bad_q || write_ptr_mismatch;
+  assign dup_error_o  = beat_emit && pack_mismatch;
+
+  // STAGING RAM
+  stage_addr_t                 read_ptr_q;
+  stage_addr_t                 read_ptr_copy_q;
+  logic                        read_issue;
+  logic        [CodeWidth-1:0] read_code;
+
+  ond_ram_1r1w #(
+      .Width    (CodeWidth),
+      .Depth    (StagingBeats),
+      .AddrWidth(StagingAddrWidth)
+  ) u_staging (
+      .clk_i    (clk_i),
+      .rd_en_i  (read_issue),
+      .rd_addr_i(read_ptr_q),
+      .rd_data_o(read_code),
+      .wr_en_i  (write_o),
+      .wr_addr_i(write_ptr_q),
+      .wr_data_i(write_code)
+  );
+
+  // STAGED LIST (two copies, the second inverted)
+  logic      [EntryIndexWidth-1:0] entries_q;
+  logic      [EntryIndexWidth-1:0] entries_copy_q;
+  xfer_req_t [    MaxCommands-1:0] list_q;
+  xfer_req_t [    MaxCommands-1:0] list_copy_q;
+  logic                            list_add;
+
+  assign list_add = start_i && (req_i.kind == XferStore) && (entries_q < EntryIndexWidth'(MaxCommands));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_q      <= '0;
+      entries_copy_q <= '1;
+      list_q         <= '0;
+      list_copy_q    <= '1;
+    end else if (clear_i) begin
+      entries_q      <= '0;
+      entries_copy_q <= '1;
+    end else if (list_add) begin
+      entries_q                                       <= entries_q + EntryIndexWidth'(1);
+      entries_copy_q                                  <= ~(~entries_copy_q + EntryIndexWidth'(1));
+      list_q[entries_q[$clog2(MaxCommands)-1:0]]      <= req_i;
+      list_copy_q[entries_q[$clog2(MaxCommands)-1:0]] <= ~req_i;
+    end
+  end
+
+  assign entries_o      = entries_q;
+  assign entries_copy_o = ~entries_copy_q;
+  logic [2:0] entry_index;
+
+  assign entry_index  = (entry_index_i < 3'(MaxCommands)) ? entry_index_i : 3'(MaxCommands - 1);
+  assign entry_o      = list_q[entry_index];
+  assign entry_copy_o = ~list_copy_q[entry_index];
+
+  // STAGING READ
+  // Reads run ahead of the W channel into a short queue, enough to cover the
+  // RAM latency without a path from WREADY to the RAM enable.
+  logic                          read_pending_q;
+  logic                          prefetch_empty;
+  logic                          prefetch_full;
+  logic [         CodeWidth-1:0] prefetch_head;
+  logic [PrefetchCountWidth-1:0] prefetch_count;
+  logic                          read_ptr_mismatch;
+  logic                          beat_single;
+
+  assign read_ptr_mismatch = (read_ptr_q != ~read_ptr_copy_q);
+  assign read_issue = read_enable_i && (read_ptr_q < write_ptr_q)
+      && ((PrefetchCountWidth + 1)'(prefetch_count) + (PrefetchCountWidth + 1)'(read_pending_q)
+          < (PrefetchCountWidth + 1)'(PrefetchDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ptr_q      <= '0;
+      read_ptr_copy_q <= '1;
+      read_pending_q  <= 1'b0;
+    end else if (read_start_i || clear_i) begin
+      read_ptr_q      <= '0;
+      read_ptr_copy_q <= '1;
+      read_pending_q  <= 1'b0;
+    end else begin
+      read_pending_q <= read_issue;
+      if (read_issue) begin
+        read_ptr_q      <= read_ptr_q + stage_addr_t'(1);
+        read_ptr_copy_q <= ~(~read_ptr_copy_q + stage_addr_t'(1));
+      end
+    end
+  end
+
+  ond_fifo #(
+      .Width(CodeWidth),
+      .Depth(PrefetchDepth)
+  ) u_prefetch (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(read_start_i || clear_i),
+      .push_i (read_pending_q),
+      .data_i (read_code),
+      .pop_i  (beat_pop_i),
+      .data_o (prefetch_head),
+      .empty_o(prefetch_empty),
+      .full_o (prefetch_full),
+      .count_o(prefetch_count)
+  );
+
+  ond_secded_dec #(
+      .DataWidth(WordWidth)
+  ) u_read_dec (
+      .code_i  (prefetch_head),
+      .data_o  (beat_word_o),
+      .single_o(beat_single),
+      .double_o(beat_double_o)
+  );
+
+  assign beat_valid_o = !prefetch_empty;
+  assign read_done_o = (read_ptr_q == write_ptr_q) && !read_pending_q && prefetch_empty;
+  assign pointer_error_o = read_ptr_mismatch || write_ptr_mismatch;
+
+  // ASSERTIONS
+  `OND_ASSERT(StagingWriteInRange, write_o |-> (write_ptr_q < stage_addr_t'(StagingBeats)))
+  `OND_ASSERT(StagingReadInRange, read_issue |-> (read_ptr_q < stage_addr_t'(StagingBeats)))
+  `OND_ASSERT(StagingReadBehindWrite, read_ptr_q <= write_ptr_q)
+  `OND_ASSERT(PrefetchNoOverflow, read_pending_q |-> (!prefetch_full || beat_pop_i))
+  `OND_ASSERT(PrefetchPopValid, beat_pop_i |-> !prefetch_empty)
+  `OND_ASSERT(ListStartOnlyWhenRoom,
+              (start_i && req_i.kind == XferStore) |-> (entries_q < EntryIndexWidth'(MaxCommands)))
+  `OND_COVER(StagingSingleCorrected, beat_pop_i && beat_single)
+
+endmodule
