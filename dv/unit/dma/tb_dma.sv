@@ -81,7 +81,6 @@ module tb_dma;
   xfer_req_t                       xfer_req;
   logic                            xfer_done;
   xfer_status_e                    xfer_status;
-  logic                            xfer_partial;
   logic                            ld_valid;
   logic                            ld_ready;
   raw_t         [    NumLanes-1:0] ld_data;
@@ -90,9 +89,19 @@ module tb_dma;
   logic         [    NumLanes-1:0] st_poison;
   residue_t     [    NumLanes-1:0] st_residue;
   logic                            st_credit;
+  logic                            stage_clear;
+  logic                            commit;
+  logic                            commit_busy;
+  logic                            commit_done;
+  xfer_status_e                    commit_status;
+  logic                            commit_partial;
+  logic         [             2:0] commit_command;
   logic                            abort;
   logic                            idle;
   logic                            err_dup;
+  logic                            desc_fault;
+  logic                            progress;
+  logic                            bus_wait;
 
   ond_dma u_dma (
       .clk_i           (clk),
@@ -148,7 +157,6 @@ module tb_dma;
       .xfer_req_i      (xfer_req),
       .xfer_done_o     (xfer_done),
       .xfer_status_o   (xfer_status),
-      .xfer_partial_o  (xfer_partial),
       .ld_valid_o      (ld_valid),
       .ld_ready_i      (ld_ready),
       .ld_data_o       (ld_data),
@@ -157,9 +165,19 @@ module tb_dma;
       .st_poison_i     (st_poison),
       .st_residue_i    (st_residue),
       .st_credit_o     (st_credit),
+      .stage_clear_i   (stage_clear),
+      .commit_i        (commit),
+      .commit_busy_o   (commit_busy),
+      .commit_done_o   (commit_done),
+      .commit_status_o (commit_status),
+      .commit_partial_o(commit_partial),
+      .commit_command_o(commit_command),
       .abort_i         (abort),
       .idle_o          (idle),
-      .err_dup_o       (err_dup)
+      .err_dup_o       (err_dup),
+      .desc_fault_o    (desc_fault),
+      .progress_o      (progress),
+      .bus_wait_o      (bus_wait)
   );
 
   // SCOREBOARD
@@ -214,6 +232,8 @@ module tb_dma;
   int unsigned ready_percent_ar;
   int unsigned ready_percent_aw;
   int unsigned ready_percent_w;
+  bit          w_hold;  // WREADY low while set
+  bit          w_flipped;  // the W register was flipped on purpose
   int unsigned valid_percent_r;
   int unsigned valid_percent_b;
   int unsigned read_latency;
@@ -267,7 +287,7 @@ module tb_dma;
       if (awvalid_prev && !awready_prev) begin
         check(awvalid && ({awaddr, awlen} == aw_payload_prev), "AW held until ready");
       end
-      if (wvalid_prev && !wready_prev) begin
+      if (wvalid_prev && !wready_prev && !w_flipped) begin
         check(wvalid && ({wdata, wstrb, wlast} == w_payload_prev), "W held until ready");
       end
     end
@@ -368,9 +388,9 @@ module tb_dma;
     longint unsigned due;
   } response_t;
 
-  burst_t          write_bursts       [$];
-  write_beat_t     write_beats        [$];
-  response_t       responses          [$];
+  burst_t          write_bursts                                                 [$];
+  write_beat_t     write_beats                                                  [$];
+  response_t       responses                                                    [$];
   int unsigned     writes_outstanding;
   int unsigned     aw_count;
   int unsigned     aw_beats;
@@ -379,6 +399,10 @@ module tb_dma;
   int unsigned     late_strobed_beats;
   longint unsigned abort_rise;
   bit              abort_watch;
+  bit              error_watch;  // a write error starts the watch like an abort
+  longint unsigned aw_window_low;
+  longint unsigned aw_window_high;
+  int unsigned     aw_outside;
   bit              w_new;
 
   always @(posedge clk) begin
@@ -397,6 +421,9 @@ module tb_dma;
         burst_t burst;
         check_address(awaddr, awlen, awsize, awburst, awcache, awprot, awid, "AW");
         check(writes_outstanding < 4, "at most four writes outstanding");
+        if ((awaddr < aw_window_low) || (awaddr > aw_window_high)) begin
+          aw_outside++;
+        end
         burst.address = awaddr;
         burst.len     = awlen;
         burst.due     = 0;
@@ -431,7 +458,7 @@ module tb_dma;
       begin
         new_ar_after_abort++;
       end
-      wready <= chance(ready_percent_w);
+      wready <= !w_hold && chance(ready_percent_w);
 
       // Match bursts with their beats
       while ((write_bursts.size() != 0) && (write_beats.size() > write_bursts[0].len)) begin
@@ -463,6 +490,10 @@ module tb_dma;
 
       if (bvalid && bready) begin
         writes_outstanding--;
+        if ((bresp != RespOkay) && error_watch && !abort_watch) begin
+          abort_rise  = cycle;
+          abort_watch = 1'b1;
+        end
       end
       if (!bvalid || bready) begin
         if ((responses.size() != 0) && (responses[0].due <= cycle) && chance(valid_percent_b)) begin
@@ -559,20 +590,21 @@ module tb_dma;
       if (err_dup) begin
         err_dup_count++;
       end
-      if (u_dma.u_write.beat_emit) begin
+      if (u_dma.u_stage.beat_emit) begin
         beats_emitted++;
       end
     end
   end
 
   task automatic start_transfer(xfer_kind_e kind, longint unsigned address, int unsigned width,
-                                int unsigned count, int unsigned modulus);
-    xfer_req.kind  <= kind;
-    xfer_req.addr  <= address;
-    xfer_req.width <= 6'(width);
-    xfer_req.count <= ($bits(xfer_req.count))'(count);
-    xfer_req.p     <= coef_t'(modulus);
-    xfer_req_valid <= 1'b1;
+                                int unsigned count, int unsigned modulus, int unsigned command = 0);
+    xfer_req.kind    <= kind;
+    xfer_req.command <= 3'(command);
+    xfer_req.addr    <= address;
+    xfer_req.width   <= 6'(width);
+    xfer_req.count   <= ($bits(xfer_req.count))'(count);
+    xfer_req.p       <= coef_t'(modulus);
+    xfer_req_valid   <= 1'b1;
     @(posedge clk);
     while (!xfer_req_ready) begin
       @(posedge clk);
@@ -580,12 +612,11 @@ module tb_dma;
     xfer_req_valid <= 1'b0;
   endtask
 
-  task automatic wait_done(output xfer_status_e status, output logic partial);
+  task automatic wait_done(output xfer_status_e status);
     while (!xfer_done) begin
       @(posedge clk);
     end
-    status  = xfer_status;
-    partial = xfer_partial;
+    status = xfer_status;
     @(posedge clk);
   endtask
 
@@ -596,7 +627,7 @@ module tb_dma;
            || (writes_outstanding != 0) || (reads_outstanding != 0)) begin
       @(posedge clk);
       guard++;
-      if (guard > 20000) begin
+      if (guard > 40000) begin
         $fatal(1, "DMA never became idle");
       end
     end
@@ -611,7 +642,7 @@ module tb_dma;
       if ((credits > 0) && !chance(gap)) begin
         st_valid <= 1'b1;
         for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-          st_data[lane]   <= coef_t'(coefs[group*NumLanes+lane]);
+          st_data[lane] <= coef_t'(coefs[group*NumLanes+lane]);
           st_residue[lane] <= residue_t'(64'(coef_t'(coefs[group*NumLanes+lane])) % 127);
           st_poison[lane] <= (group * NumLanes + lane == poison_index);
         end
@@ -639,11 +670,10 @@ module tb_dma;
                            int unsigned count, int unsigned modulus, coef_list_t coefs,
                            xfer_status_e expect_status, int unsigned expect_values, string name);
     xfer_status_e status;
-    logic         partial;
     pack_into(mem, address, width, coefs);
     load_seen.delete();
     start_transfer(kind, address, width, count, modulus);
-    wait_done(status, partial);
+    wait_done(status);
     check(status == expect_status, $sformatf(
           "%s: status %s, expected %s", name, status.name(), expect_status.name()));
     if (expect_status == XferOk || expect_status == XferRange) begin
@@ -746,154 +776,696 @@ module tb_dma;
     error_ranges.delete();
   endtask
 
-  // STORE TESTS
-  typedef enum int {
-    FaultNone,
-    FaultPoison,
-    FaultPackCopy
-  } store_fault_e;
-
-  task automatic store_case(longint unsigned address, int unsigned width, int unsigned count,
-                            store_fault_e fault, int unsigned fault_index,
-                            xfer_status_e expect_status, string name);
+  // STAGED STORES
+  // Each STORE of a job is staged and kept here with its coefficients, so
+  // the expected memory after the commit comes from the packing model.
+  typedef struct {
+    longint unsigned address;
+    int unsigned     width;
+    int unsigned     count;
+    int unsigned     command;
     coef_list_t      coefs;
-    byte unsigned    before_image   [longint unsigned];
-    byte unsigned    expected       [longint unsigned];
-    longint unsigned bytes;
-    longint unsigned first_beat;
-    longint unsigned cut_beat;
-    xfer_status_e    status;
-    logic            partial;
-    int unsigned     dup_before;
-    int unsigned     beats_before;
-    bit              expect_partial;
+  } staged_store_t;
 
-    bytes      = buffer_bytes(width, count);
-    coefs      = random_coefs(count, store_limit(width));
-    first_beat = address / BeatBytes;
-    cut_beat   = '1;
-    for (
-        longint unsigned byte_addr = address - 64; byte_addr < address + bytes + 64; byte_addr++
-    ) begin
-      before_image[byte_addr] = mem_get(byte_addr);
-    end
-    expected = before_image;
-    pack_into(expected, address, width, coefs);
-    dup_before = err_dup_count;
-    if (fault == FaultPoison) begin
-      cut_beat = (((address % BeatBytes) * 8) + longint'(fault_index) * width) / AxiDataWidth;
-    end
+  staged_store_t job_stores  [$];
+  byte unsigned  job_before  [longint unsigned];
+  byte unsigned  job_expected[longint unsigned];
 
-    start_transfer(XferStore, address, width, count, 0);
-    beats_before = beats_emitted;
-    fork
-      stream_store(coefs, (fault == FaultPoison) ? fault_index : '1, 20);
-      begin
-        if (fault == FaultPackCopy) begin
-          @(negedge clk);
-          while (beats_emitted - beats_before < fault_index || !u_dma.u_write.beat_emit) begin
-            @(negedge clk);
-          end
-          cut_beat  = beats_emitted - beats_before;
-          flip_data = ~u_dma.u_write.pack_data;
-          force u_dma.u_write.pack_data_copy = flip_data;
-          @(negedge clk);
-          release u_dma.u_write.pack_data_copy;
-        end
+  function automatic int unsigned beats_of(longint unsigned address, int unsigned width,
+                                           int unsigned count);
+    return int'((address % BeatBytes + buffer_bytes(width, count) + BeatBytes - 1) / BeatBytes);
+  endfunction
+
+  function automatic int unsigned job_beats();
+    int unsigned total;
+    total = 0;
+    foreach (job_stores[index]) begin
+      total +=
+          beats_of(job_stores[index].address, job_stores[index].width, job_stores[index].count);
+    end
+    return total;
+  endfunction
+
+  task automatic new_job();
+    stage_clear <= 1'b1;
+    @(posedge clk);
+    stage_clear <= 1'b0;
+    job_stores.delete();
+    job_before.delete();
+    job_expected.delete();
+    aw_window_low  = '1;
+    aw_window_high = '0;
+  endtask
+
+  // Snapshot of every destination with a margin on both sides
+  task automatic job_snapshot();
+    job_before.delete();
+    foreach (job_stores[index]) begin
+      longint unsigned first;
+      longint unsigned last;
+      first = job_stores[index].address - 64;
+      last = job_stores[index].address +
+          buffer_bytes(job_stores[index].width, job_stores[index].count) + 64;
+      for (longint unsigned byte_addr = first; byte_addr < last; byte_addr++) begin
+        job_before[byte_addr] = mem_get(byte_addr);
       end
-    join
-    wait_done(status, partial);
+      if ((job_stores[index].address & ~longint'(BeatBytes - 1)) < aw_window_low) begin
+        aw_window_low = job_stores[index].address & ~longint'(BeatBytes - 1);
+      end
+      if (last > aw_window_high) begin
+        aw_window_high = last;
+      end
+    end
+    job_expected = job_before;
+    foreach (job_stores[index]) begin
+      pack_into(job_expected, job_stores[index].address, job_stores[index].width,
+                job_stores[index].coefs);
+    end
+  endtask
+
+  task automatic stage_store(longint unsigned address, int unsigned width, int unsigned count,
+                             int unsigned command, int unsigned poison_index,
+                             output xfer_status_e status);
+    staged_store_t store;
+    store.address = address;
+    store.width   = width;
+    store.count   = count;
+    store.command = command;
+    store.coefs   = random_coefs(count, store_limit(width));
+    start_transfer(XferStore, address, width, count, 0, command);
+    stream_store(store.coefs, poison_index, 20);
+    wait_done(status);
+    job_stores.push_back(store);
+  endtask
+
+  task automatic run_commit(output xfer_status_e status, output logic partial,
+                            output logic [2:0] command);
+    commit <= 1'b1;
+    @(posedge clk);
+    commit <= 1'b0;
+    while (!commit_done) begin
+      @(posedge clk);
+      check(commit_busy || commit_done || !rst_n, "commit busy until done");
+    end
+    status  = commit_status;
+    partial = commit_partial;
+    command = commit_command;
+    @(posedge clk);
+  endtask
+
+  typedef enum int {
+    MemoryAll,      // every destination byte written
+    MemoryNone,     // nothing written
+    MemoryOldOrNew  // each byte either as before or as packed
+  } memory_expect_e;
+
+  function automatic void check_memory(memory_expect_e mode, string name);
+    int unsigned wrong;
+    wrong = 0;
+    foreach (job_before[byte_addr]) begin
+      byte unsigned now;
+      bit           good;
+      now = mem_get(byte_addr);
+      unique case (mode)
+        MemoryAll:  good = (now == job_expected[byte_addr]);
+        MemoryNone: good = (now == job_before[byte_addr]);
+        default:    good = (now == job_before[byte_addr]) || (now == job_expected[byte_addr]);
+      endcase
+      if (!good) begin
+        if (wrong < 4) begin
+          $display("  byte %0h is %02h, before %02h, packed %02h", byte_addr, now,
+                   job_before[byte_addr], job_expected[byte_addr]);
+        end
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf("%s: %0d bytes wrong", name, wrong));
+  endfunction
+
+  // Counters of the write channels over one commit
+  task automatic watch_reset();
+    w_beats            = 0;
+    aw_beats           = 0;
+    w_strobed_beats    = 0;
+    late_strobed_beats = 0;
+    new_ar_after_abort = 0;
+    aw_outside         = 0;
+    abort_watch        = 1'b0;
+  endtask
+
+  function automatic void check_commit_bus(string name);
+    check(w_beats == aw_beats, $sformatf("%s: %0d W beats for %0d owed", name, w_beats, aw_beats));
+    check(write_beats.size() == 0, {name, ": no W beat without a burst"});
+    check(aw_outside == 0, {name, ": every AW inside the destinations"});
+  endfunction
+
+  // One job: STOREs staged one after the other, then the commit
+  task automatic store_job(int unsigned stores, bit cross_4k, string name);
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    int unsigned        aw_before;
+    new_job();
+    watch_reset();
+    aw_before = aw_count;
+    for (int unsigned index = 0; index < stores; index++) begin
+      int unsigned     width;
+      int unsigned     count;
+      longint unsigned address;
+      width   = 12 + random_below(21);
+      count   = 256 << random_below(MaxLogN - 7);
+      address = random_address(cross_4k) + (longint'(index) << 24);
+      if (job_beats() + beats_of(address, width, count) > StagingBeats) begin
+        count = 256;
+      end
+      if (job_beats() + beats_of(address, width, count) > StagingBeats) begin
+        width = 12;
+      end
+      if (job_beats() + beats_of(address, width, count) > StagingBeats) begin
+        break;
+      end
+      stage_store(address, width, count, index + 1, '1, status);
+      check(status == XferOk, $sformatf("%s: STORE %0d staged, %s", name, index, status.name()));
+    end
+    job_snapshot();
+    repeat (5) @(posedge clk);
+    check(aw_count == aw_before, {name, ": nothing written before the commit"});
+    run_commit(status, partial, command);
     wait_idle();
-
-    expect_partial = (cut_beat != '1) && (cut_beat > 0);
-    check(status == expect_status, $sformatf(
-          "%s: status %s, expected %s", name, status.name(), expect_status.name()));
-    check(partial == expect_partial, $sformatf("%s: partial %0b", name, partial));
-    if (fault == FaultPackCopy) begin
-      check(err_dup_count > dup_before, $sformatf("%s: duplicate detector fired", name));
-    end else begin
-      check(err_dup_count == dup_before, $sformatf("%s: duplicate detector quiet", name));
-    end
-    begin
-      int unsigned wrong;
-      wrong = 0;
-      foreach (before_image[byte_addr]) begin
-        byte unsigned want;
-        want = (byte_addr / BeatBytes - first_beat < cut_beat) ? expected[byte_addr]
-                                                               : before_image[byte_addr];
-        if (mem_get(byte_addr) != want) begin
-          if (wrong < 4) begin
-            $display("  byte %0h is %02h, expected %02h", byte_addr, mem_get(byte_addr), want);
-          end
-          wrong++;
-        end
-      end
-      check(wrong == 0, $sformatf("%s: %0d bytes wrong", name, wrong));
-    end
+    check(status == XferOk, $sformatf("%s: commit %s", name, status.name()));
+    check(!partial, {name, ": not partial"});
+    check_commit_bus(name);
+    check_memory(MemoryAll, name);
   endtask
 
   task automatic store_sweep();
     for (int unsigned width = 12; width <= 32; width++) begin
-      for (int unsigned round = 0; round < 3; round++) begin
-        int unsigned     count;
-        longint unsigned address;
-        count   = 256 << random_below(MaxLogN - 7);
-        address = random_address(round == 1);
+      for (int unsigned round = 0; round < 2; round++) begin
         set_traffic((round == 0) ? 100 : 40 + random_below(60), 2 + random_below(12));
-        store_case(address, width, count, FaultNone, 0, XferOk, $sformatf(
-                   "store width %0d at %0h", width, address));
+        store_job(1, round == 1, $sformatf("store width %0d round %0d", width, round));
       end
     end
   endtask
 
-  task automatic store_error_case(logic [1:0] resp);
-    int unsigned     width;
-    int unsigned     count;
-    longint unsigned address;
-    longint unsigned bytes;
-    error_range_t    range;
-    coef_list_t      coefs;
-    byte unsigned    before_image[longint unsigned];
-    byte unsigned    expected    [longint unsigned];
-    xfer_status_e    status;
-    logic            partial;
-    int unsigned     wrong;
-    width          = 12 + random_below(21);
-    count          = 512;
-    address        = random_address(1'b0);
-    bytes          = buffer_bytes(width, count);
-    coefs          = random_coefs(count, store_limit(width));
-    range.low      = (address + bytes / 3) & ~longint'(BeatBytes - 1);
-    range.high     = range.low + BeatBytes - 1;
-    range.resp     = resp;
+  task automatic multi_store_case();
+    for (int unsigned round = 0; round < 6; round++) begin
+      set_traffic((round < 2) ? 100 : 30 + random_below(70), 2 + random_below(12));
+      store_job(2 + random_below(MaxCommands - 1), round % 2 == 1, $sformatf(
+                "job of several STOREs %0d", round));
+    end
+  endtask
+
+  // The largest STORE, unaligned, fills staging but for the end beats
+  task automatic full_staging_case();
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    new_job();
+    watch_reset();
+    set_traffic(100, 10);
+    stage_store(random_address(1'b0) | longint'(1), 32, MaxN, 3, '1, status);
+    check(status == XferOk, "largest STORE staged");
+    check(job_beats() == MaxN * 4 / BeatBytes + 1, "largest STORE beats");
+    job_snapshot();
+    run_commit(status, partial, command);
+    wait_idle();
+    check(status == XferOk && !partial, "largest STORE committed");
+    check_commit_bus("largest STORE");
+    check_memory(MemoryAll, "largest STORE");
+  endtask
+
+  // AWREADY and WREADY held low for long stretches in the middle of a commit
+  task automatic stall_case();
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    for (int unsigned round = 0; round < 2; round++) begin
+      new_job();
+      watch_reset();
+      set_traffic(100, 4);
+      stage_store(random_address(1'b1), 24, MaxN, 1, '1, status);
+      stage_store(random_address(1'b0) + (longint'(1) << 24), 13, 256, 2, '1, status);
+      job_snapshot();
+      if (round == 0) begin
+        ready_percent_aw = 10;
+        ready_percent_w  = 15;
+      end
+      fork
+        run_commit(status, partial, command);
+        begin
+          while (w_beats < 20) begin
+            @(posedge clk);
+          end
+          w_hold = 1'b1;
+          repeat (3000) @(posedge clk);
+          check(commit_busy, "stall: commit waits on WREADY");
+          w_hold = 1'b0;
+        end
+      join
+      wait_idle();
+      check(status == XferOk && !partial, $sformatf("stall %0d: commit %s", round, status.name()));
+      check_commit_bus("stall");
+      check_memory(MemoryAll, "stall");
+    end
+  endtask
+
+  // Nothing staged: the commit ends at once
+  task automatic empty_commit_case();
+    xfer_status_e          status;
+    logic                  partial;
+    logic            [2:0] command;
+    longint unsigned       started;
+    int unsigned           aw_before;
+    new_job();
+    aw_before = aw_count;
+    started   = cycle;
+    run_commit(status, partial, command);
+    check(status == XferOk && !partial, "empty commit: OK");
+    check(cycle - started <= 6, $sformatf("empty commit took %0d cycles", cycle - started));
+    check(aw_count == aw_before, "empty commit: no AW");
+  endtask
+
+  // A write error in the middle of the second STORE
+  task automatic commit_error_case(logic [1:0] resp);
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    error_range_t       range;
+    new_job();
+    watch_reset();
+    set_traffic(70, 8);
+    stage_store(random_address(1'b0), 20, 256, 2, '1, status);
+    stage_store(random_address(1'b0) + (longint'(1) << 24), 17, MaxN, 5, '1, status);
+    job_snapshot();
+    range.low = (job_stores[1].address + buffer_bytes(17, MaxN) / 3) & ~longint'(BeatBytes - 1);
+    range.high = range.low + BeatBytes - 1;
+    range.resp = resp;
     range.on_write = 1'b1;
     error_ranges.push_back(range);
-    for (
-        longint unsigned byte_addr = address - 64; byte_addr < address + bytes + 64; byte_addr++
-    ) begin
-      before_image[byte_addr] = mem_get(byte_addr);
-    end
-    expected = before_image;
-    pack_into(expected, address, width, coefs);
-    set_traffic(70, 8);
-    start_transfer(XferStore, address, width, count, 0);
-    stream_store(coefs, '1, 10);
-    wait_done(status, partial);
+    error_watch = 1'b1;
+    run_commit(status, partial, command);
     wait_idle();
+    error_watch = 1'b0;
     check(status == ((resp == RespDecErr) ? XferDecErr : XferSlvErr), $sformatf(
-          "store bus error: status %s", status.name()));
-    wrong = 0;
-    foreach (before_image[byte_addr]) begin
-      if ((mem_get(
-              byte_addr
-          ) != before_image[byte_addr]) && ((mem_get(
-              byte_addr
-          ) != expected[byte_addr]) || (byte_addr >= range.low && byte_addr <= range.high))) begin
-        wrong++;
+          "commit bus error: status %s", status.name()));
+    check(partial, "commit bus error: partial");
+    check(command == 3'd5, $sformatf("commit bus error: command %0d", command));
+    check(late_strobed_beats == 0, "commit bus error: no strobes after the error");
+    check(new_ar_after_abort == 0, "commit bus error: no AW after the error");
+    check_commit_bus("commit bus error");
+    check_memory(MemoryOldOrNew, "commit bus error");
+    for (longint unsigned byte_addr = range.low; byte_addr <= range.high; byte_addr++) begin
+      check(mem_get(byte_addr) == job_before[byte_addr],
+            "commit bus error: failing beat unwritten");
+    end
+    error_ranges.delete();
+  endtask
+
+  // A detection before the commit: the sequencer aborts and memory stays as it was
+  task automatic abort_before_commit_case(bit during_staging);
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    int unsigned        aw_before;
+    new_job();
+    watch_reset();
+    set_traffic(100, 6);
+    aw_before = aw_count;
+    stage_store(random_address(1'b0), 28, 256, 1, '1, status);
+    if (during_staging) begin
+      staged_store_t store;
+      store.address = random_address(1'b0) + (longint'(1) << 24);
+      store.width   = 32;
+      store.count   = MaxN;
+      store.command = 2;
+      store.coefs   = random_coefs(MaxN, store_limit(32));
+      job_stores.push_back(store);
+      start_transfer(XferStore, store.address, 32, MaxN, 0, 2);
+      fork
+        stream_store(store.coefs, '1, 0);
+        begin
+          repeat (40) @(posedge clk);
+          abort <= 1'b1;
+          @(posedge clk);
+          abort <= 1'b0;
+        end
+      join
+    end else begin
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+    end
+    job_snapshot();
+    wait_idle();
+    check(credits == StoreFifoDepth, $sformatf("abort before commit: %0d credits back", credits));
+    check(aw_count == aw_before, "abort before commit: no AW");
+    run_commit(status, partial, command);
+    check(status == XferOk && !partial, "abort before commit: staging discarded");
+    wait_idle();
+    check(aw_count == aw_before, "abort before commit: still no AW");
+    check_memory(MemoryNone, "abort before commit");
+  endtask
+
+  // Abort in the middle of a commit: owed beats go out without strobes
+  task automatic abort_commit_case();
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    new_job();
+    watch_reset();
+    set_traffic(100, 20);
+    stage_store(random_address(1'b0), 32, MaxN, 4, '1, status);
+    job_snapshot();
+    ready_percent_w = 30;
+    fork
+      run_commit(status, partial, command);
+      begin
+        while (aw_count == 0 || writes_outstanding < 2) begin
+          @(posedge clk);
+        end
+        abort <= 1'b1;
+        abort_rise  = cycle;
+        abort_watch = 1'b1;
+        @(posedge clk);
+        abort <= 1'b0;
+      end
+    join
+    wait_idle();
+    abort_watch = 1'b0;
+    check(status == XferAborted, $sformatf("abort in commit: status %s", status.name()));
+    check(partial == (w_strobed_beats != 0), "abort in commit: partial when written");
+    check(command == 3'd4, "abort in commit: command");
+    check(late_strobed_beats == 0, "abort in commit: owed beats carry no strobes");
+    check(new_ar_after_abort == 0, "abort in commit: no new AW");
+    check_commit_bus("abort in commit");
+    check_memory(MemoryOldOrNew, "abort in commit");
+  endtask
+
+  // POISON AND PACK COPY
+  // The STORE is reported and the abort from the sequencer discards it.
+  task automatic bad_store_case(bit pack_copy);
+    xfer_status_e       status;
+    int unsigned        dup_before;
+    int unsigned        beats_before;
+    int unsigned        aw_before;
+    logic               partial;
+    logic         [2:0] command;
+    new_job();
+    set_traffic(80, 6);
+    dup_before = err_dup_count;
+    aw_before  = aw_count;
+    if (pack_copy) begin
+      staged_store_t store;
+      store.address = random_address(1'b0);
+      store.width   = 12 + random_below(21);
+      store.count   = 512;
+      store.coefs   = random_coefs(512, store_limit(store.width));
+      job_stores.push_back(store);
+      start_transfer(XferStore, store.address, store.width, 512, 0, 1);
+      beats_before = beats_emitted;
+      fork
+        stream_store(store.coefs, '1, 20);
+        begin
+          int unsigned target;
+          target = 1 + random_below(20);
+          @(negedge clk);
+          while (beats_emitted - beats_before < target || !u_dma.u_stage.beat_emit) begin
+            @(negedge clk);
+          end
+          flip_data = ~u_dma.u_stage.pack_data;
+          force u_dma.u_stage.pack_data_copy = flip_data;
+          @(negedge clk);
+          release u_dma.u_stage.pack_data_copy;
+        end
+      join
+      wait_done(status);
+    end else begin
+      stage_store(random_address(1'b0), 12 + random_below(21), 256, 1, random_below(256), status);
+    end
+    check(status == XferMismatch, $sformatf("bad STORE %0d: status %s", pack_copy, status.name()));
+    check((err_dup_count > dup_before) == pack_copy, $sformatf(
+          "bad STORE %0d: duplicate detector", pack_copy));
+    job_snapshot();
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    wait_idle();
+    run_commit(status, partial, command);
+    check(aw_count == aw_before, "bad STORE: nothing written");
+    check_memory(MemoryNone, "bad STORE");
+  endtask
+
+  // A bad staged STORE that the sequencer commits anyway is refused
+  task automatic commit_refused_case();
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    int unsigned        aw_before;
+    new_job();
+    set_traffic(100, 4);
+    aw_before = aw_count;
+    stage_store(random_address(1'b0), 16, 256, 1, 7, status);
+    check(status == XferMismatch, "refused commit: poisoned STORE reported");
+    job_snapshot();
+    run_commit(status, partial, command);
+    wait_idle();
+    check(status == XferMismatch && !partial, "refused commit: mismatch, nothing written");
+    check(aw_count == aw_before, "refused commit: no AW");
+    check_memory(MemoryNone, "refused commit");
+  endtask
+
+  // FLIPS DURING THE COMMIT
+  typedef enum int {
+    FlipAwLoaded,       // address register before AWVALID rises
+    FlipAwHeld,         // length register while AWVALID waits
+    FlipBurstCopy,      // address in the second generator copy
+    FlipWRegister,      // W data register while WVALID waits
+    FlipStagingDouble,
+    FlipStagingSingle,
+    FlipResponseCount
+  } commit_flip_e;
+
+  logic [AxiAddrWidth-1:0] flip_aw_addr;
+  logic [             7:0] flip_aw_len;
+  logic [AxiDataWidth-1:0] flip_w_data;
+  logic [            63:0] flip_word;
+  logic [             2:0] flip_count;
+
+  task automatic commit_flip_case(commit_flip_e which);
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    int unsigned        dup_before;
+    int unsigned        flip_beat;
+    int unsigned        aw_start;
+    bit                 expect_ok;
+    new_job();
+    watch_reset();
+    set_traffic(80, 6);
+    stage_store(random_address(1'b0), 20, MaxN, 6, '1, status);
+    job_snapshot();
+    dup_before = err_dup_count;
+    expect_ok  = (which == FlipStagingSingle);
+    aw_start   = aw_count;
+    flip_beat  = 10 + random_below(60);
+    if (which == FlipStagingDouble || which == FlipStagingSingle) begin
+      flip_word = u_dma.u_stage.u_staging.gen_macro.gen_row[0].gen_column[0].u_macro.memory[flip_beat];
+      flip_word[3] = ~flip_word[3];
+      if (which == FlipStagingDouble) begin
+        flip_word[40] = ~flip_word[40];
+      end
+      u_dma.u_stage.u_staging.gen_macro.gen_row[0].gen_column[0].u_macro.memory[flip_beat] =
+          flip_word;
+    end
+    fork
+      run_commit(status, partial, command);
+      begin
+        unique case (which)
+          FlipAwLoaded: begin
+            @(negedge clk);
+            while (!(u_dma.u_write.aw_loaded_q && u_dma.u_write.aw_kind_q && aw_count >= aw_start + 2)) begin
+              @(negedge clk);
+            end
+            flip_aw_addr = u_dma.u_write.aw_addr_q;
+            flip_aw_addr[13] = ~flip_aw_addr[13];
+            force u_dma.u_write.aw_addr_q = flip_aw_addr;
+            #1;
+            release u_dma.u_write.aw_addr_q;
+          end
+          FlipAwHeld: begin
+            while (aw_count < aw_start + 1) begin
+              @(posedge clk);
+            end
+            ready_percent_aw = 0;
+            @(negedge clk);
+            while (!(awvalid && awlen != 0)) begin
+              @(negedge clk);
+            end
+            flip_aw_len = u_dma.u_write.aw_len_q;
+            for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+              if (flip_aw_len[bit_index]) begin
+                flip_aw_len[bit_index] = 1'b0;
+                break;
+              end
+            end
+            force u_dma.u_write.aw_len_q = flip_aw_len;
+            #1;
+            release u_dma.u_write.aw_len_q;
+            repeat (3) @(posedge clk);
+            ready_percent_aw = 80;
+          end
+          FlipBurstCopy: begin
+            @(negedge clk);
+            while (aw_count < aw_start + 2) begin
+              @(negedge clk);
+            end
+            flip_addr = u_dma.u_burst_copy.beat_addr_q;
+            flip_addr[5] = ~flip_addr[5];
+            force u_dma.u_burst_copy.beat_addr_q = flip_addr;
+            #1;
+            release u_dma.u_burst_copy.beat_addr_q;
+          end
+          FlipWRegister: begin
+            while (w_strobed_beats < 5) begin
+              @(posedge clk);
+            end
+            w_hold = 1'b1;
+            @(negedge clk);
+            while (!(wvalid && wstrb != '0)) begin
+              @(negedge clk);
+            end
+            flip_w_data = u_dma.u_write.w_data_q;
+            flip_w_data[1] = ~flip_w_data[1];
+            w_flipped = 1'b1;
+            force u_dma.u_write.w_data_q = flip_w_data;
+            #1;
+            release u_dma.u_write.w_data_q;
+            #1;
+            check(wstrb == '0, "W register flip: strobes cut in the same cycle");
+            repeat (3) @(posedge clk);
+            w_hold = 1'b0;
+            @(posedge clk);
+            w_flipped = 1'b0;
+          end
+          FlipResponseCount: begin
+            @(negedge clk);
+            while (writes_outstanding < 2) begin
+              @(negedge clk);
+            end
+            flip_count = 3'(u_dma.u_write.response_count_copy_q);
+            flip_count[0] = ~flip_count[0];
+            force u_dma.u_write.response_count_copy_q = $bits(
+                u_dma.u_write.response_count_copy_q
+            )'(flip_count);
+            #1;
+            release u_dma.u_write.response_count_copy_q;
+          end
+          default: begin
+          end
+        endcase
+      end
+    join
+    wait_idle();
+    check(status == (expect_ok ? XferOk : XferMismatch), $sformatf(
+          "commit flip %s: status %s", which.name(), status.name()));
+    check((err_dup_count > dup_before) == !expect_ok, $sformatf(
+          "commit flip %s: duplicate detector", which.name()));
+    check(partial == (!expect_ok && (w_strobed_beats != 0)), $sformatf(
+          "commit flip %s: partial", which.name()));
+    check_commit_bus($sformatf("commit flip %s", which.name()));
+    check_memory(expect_ok ? MemoryAll : MemoryOldOrNew, $sformatf("commit flip %s", which.name()));
+    if (which == FlipStagingDouble) begin
+      longint unsigned first_beat;
+      first_beat = job_stores[0].address / BeatBytes + flip_beat;
+      for (
+          longint unsigned byte_addr = first_beat * BeatBytes;
+          byte_addr < (first_beat + 1) * BeatBytes;
+          byte_addr++
+      ) begin
+        check(mem_get(byte_addr) == job_before[byte_addr], "staging double error: beat unwritten");
       end
     end
-    check(wrong == 0, $sformatf("store bus error: %0d bytes neither old nor packed", wrong));
-    error_ranges.delete();
+  endtask
+
+  // A flipped read count copy in the middle of a load: detected, and the DMA
+  // becomes idle once the bus is quiet
+  task automatic read_count_flip_case();
+    longint unsigned address;
+    coef_list_t      coefs;
+    int unsigned     dup_before;
+    address = random_address(1'b0);
+    coefs   = random_coefs(MaxN, coef_limit(20));
+    pack_into(mem, address, 20, coefs);
+    set_traffic(80, 10);
+    load_ready_percent = 80;
+    dup_before = err_dup_count;
+    start_transfer(XferLoad, address, 20, MaxN, coef_limit(CoefWidth));
+    @(negedge clk);
+    while (reads_outstanding < 2) begin
+      @(negedge clk);
+    end
+    flip_count = 3'(u_dma.u_read.queue_count_copy_q);
+    flip_count[1] = ~flip_count[1];
+    force u_dma.u_read.queue_count_copy_q = $bits(u_dma.u_read.queue_count_copy_q)'(flip_count);
+    #1;
+    release u_dma.u_read.queue_count_copy_q;
+    repeat (4) @(posedge clk);
+    check(err_dup_count > dup_before, "read count flip: duplicate detector");
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+    wait_idle();
+    load_seen.delete();
+    set_traffic(100, 4);
+    load_case(XferLoad, address, 20, 256, coef_limit(CoefWidth), coefs, XferOk, 256,
+              "load after a read count flip");
+  endtask
+
+  // A flip in the descriptor fetch goes to the ring manager, not the checker
+  task automatic desc_fault_case();
+    longint unsigned address;
+    int unsigned     dup_before;
+    int unsigned     beats;
+    bit              fault_seen;
+    bit              fault_on_last;
+    address    = random_address(1'b0) & ~longint'(DescriptorBytes - 1);
+    dup_before = err_dup_count;
+    set_traffic(100, 6);
+    ready_percent_ar = 0;
+    desc_req_addr  <= address;
+    desc_req_valid <= 1'b1;
+    @(posedge clk);
+    while (!desc_req_ready) begin
+      @(posedge clk);
+    end
+    desc_req_valid <= 1'b0;
+    @(negedge clk);
+    while (!arvalid) begin
+      @(negedge clk);
+    end
+    flip_aw_addr = u_dma.u_read.ar_addr_copy_q;
+    flip_aw_addr[9] = ~flip_aw_addr[9];
+    force u_dma.u_read.ar_addr_copy_q = flip_aw_addr;
+    #1;
+    release u_dma.u_read.ar_addr_copy_q;
+    ready_percent_ar = 100;
+    beats = 0;
+    fault_seen = 1'b0;
+    fault_on_last = 1'b0;
+    while (beats < DescriptorBytes / BeatBytes) begin
+      @(posedge clk);
+      if (desc_fault) begin
+        fault_seen = 1'b1;
+        fault_on_last = desc_rsp_valid && desc_rsp_last;
+      end
+      if (desc_rsp_valid) begin
+        beats++;
+      end
+    end
+    wait_idle();
+    check(fault_seen && fault_on_last, "descriptor flip: fault with the last beat");
+    check(err_dup_count == dup_before, "descriptor flip: duplicate detector quiet");
+    desc_case(RespOkay, "descriptor after a flipped fetch");
   endtask
 
   // DESCRIPTOR FETCH AND RECORD WRITE
@@ -996,11 +1568,14 @@ module tb_dma;
     error_ranges.delete();
   endtask
 
-  // Descriptor fetches and records while a load and a store run
+  // Descriptor fetches beside a load, records beside a commit
   task automatic shared_channel_case();
-    int unsigned     width;
-    longint unsigned address;
-    coef_list_t      coefs;
+    int unsigned           width;
+    longint unsigned       address;
+    coef_list_t            coefs;
+    xfer_status_e          status;
+    logic                  partial;
+    logic            [2:0] command;
     width   = 24;
     address = random_address(1'b0);
     coefs   = random_coefs(MaxN, coef_limit(width));
@@ -1010,10 +1585,8 @@ module tb_dma;
     load_seen.delete();
     fork
       begin
-        xfer_status_e status;
-        logic         partial;
         start_transfer(XferLoad, address, width, MaxN, coef_limit(CoefWidth));
-        wait_done(status, partial);
+        wait_done(status);
         check(status == XferOk, "load beside descriptor fetches: status");
       end
       begin
@@ -1031,15 +1604,23 @@ module tb_dma;
     end
     wait_idle();
 
+    new_job();
+    watch_reset();
+    stage_store(random_address(1'b1), 20, MaxN, 1, '1, status);
+    stage_store(random_address(1'b0) + (longint'(1) << 24), 12, 256, 2, '1, status);
+    job_snapshot();
     fork
-      store_case(random_address(1'b1), 20, MaxN, FaultNone, 0, XferOk, "store beside records");
+      run_commit(status, partial, command);
       begin
         repeat (30) @(posedge clk);
-        record_case(RespOkay, "record beside a store");
-        record_case(RespOkay, "second record beside a store");
+        record_case(RespOkay, "record beside a commit");
+        record_case(RespOkay, "second record beside a commit");
       end
     join
     wait_idle();
+    check(status == XferOk && !partial, $sformatf(
+          "commit beside records: %s %0b", status.name(), partial));
+    check_memory(MemoryAll, "commit beside records");
   endtask
 
   // ABORT TESTS
@@ -1082,57 +1663,11 @@ module tb_dma;
               "load after abort");
   endtask
 
-  task automatic abort_store_case(bit with_poison);
-    longint unsigned address;
-    coef_list_t      coefs;
-    int unsigned     width;
-    width   = 32;
-    address = random_address(1'b0);
-    coefs   = random_coefs(MaxN, coef_limit(CoefWidth));
-    set_traffic(100, 30);
-    ready_percent_w = 30;
-    w_beats = 0;
-    aw_beats = 0;
-    late_strobed_beats = 0;
-    start_transfer(XferStore, address, width, MaxN, 0);
-    fork
-      stream_store(coefs, with_poison ? 300 : '1, 0);
-      begin
-        while (aw_count == 0 || writes_outstanding < 3) begin
-          @(posedge clk);
-        end
-        if (with_poison) begin
-          repeat (20) @(posedge clk);
-        end
-        abort <= 1'b1;
-        abort_rise = cycle;
-        abort_watch = 1'b1;
-        new_ar_after_abort = 0;
-        repeat (40) @(posedge clk);
-        abort <= 1'b0;
-      end
-    join
-    while (abort) begin
-      @(posedge clk);
-    end
-    wait_idle();
-    abort_watch = 1'b0;
-    check(new_ar_after_abort == 0, "abort store: no new AW after abort");
-    check(w_beats == aw_beats, $sformatf("abort store: %0d W beats for %0d owed", w_beats, aw_beats
-          ));
-    check(write_beats.size() == 0, "abort store: no W beat without a burst");
-    check(late_strobed_beats == 0, "abort store: owed beats carry no strobes");
-    check(credits == StoreFifoDepth, $sformatf("abort store: %0d credits back", credits));
-    set_traffic(100, 4);
-    store_case(random_address(1'b0), 16, 256, FaultNone, 0, XferOk, "store after abort");
-  endtask
-
   // DUPLICATE CHECKS
   task automatic flip_case(int unsigned which);
     longint unsigned address;
     coef_list_t      coefs;
     xfer_status_e    status;
-    logic            partial;
     int unsigned     dup_before;
     address = random_address(1'b0);
     coefs   = random_coefs(MaxN, coef_limit(20));
@@ -1160,66 +1695,11 @@ module tb_dma;
       #1;
       release u_dma.u_read.u_unpack_copy.buffer_q;
     end
-    wait_done(status, partial);
+    wait_done(status);
     wait_idle();
     check(err_dup_count > dup_before, $sformatf("flip %0d: duplicate detector fired", which));
     check(status == XferMismatch, $sformatf("flip %0d: status %s", which, status.name()));
     check(load_seen.size() < MaxN, $sformatf("flip %0d: load stopped", which));
-  endtask
-
-  // A flipped write address copy: the burst's remaining beats and every later
-  // one go out without strobes
-  task automatic flip_store_case();
-    longint unsigned address;
-    longint unsigned bytes;
-    coef_list_t      coefs;
-    byte unsigned    before_image[longint unsigned];
-    byte unsigned    expected    [longint unsigned];
-    xfer_status_e    status;
-    logic            partial;
-    int unsigned     dup_before;
-    int unsigned     wrong;
-    address = random_address(1'b0);
-    bytes   = buffer_bytes(20, MaxN);
-    coefs   = random_coefs(MaxN, store_limit(20));
-    for (
-        longint unsigned byte_addr = address - 64; byte_addr < address + bytes + 64; byte_addr++
-    ) begin
-      before_image[byte_addr] = mem_get(byte_addr);
-    end
-    expected = before_image;
-    pack_into(expected, address, 20, coefs);
-    set_traffic(80, 6);
-    dup_before = err_dup_count;
-    start_transfer(XferStore, address, 20, MaxN, 0);
-    fork
-      stream_store(coefs, '1, 0);
-      begin
-        repeat (20) @(posedge clk);
-        @(negedge clk);
-        flip_addr = u_dma.u_burst_copy.beat_addr_q;
-        flip_addr[5] = ~flip_addr[5];
-        force u_dma.u_burst_copy.beat_addr_q = flip_addr;
-        #1;
-        release u_dma.u_burst_copy.beat_addr_q;
-      end
-    join
-    wait_done(status, partial);
-    wait_idle();
-    check(err_dup_count > dup_before, "write address flip: duplicate detector fired");
-    check(status == XferMismatch, $sformatf("write address flip: status %s", status.name()));
-    check(partial, "write address flip: partial");
-    wrong = 0;
-    foreach (before_image[byte_addr]) begin
-      if ((mem_get(
-              byte_addr
-          ) != before_image[byte_addr]) && (mem_get(
-              byte_addr
-          ) != expected[byte_addr])) begin
-        wrong++;
-      end
-    end
-    check(wrong == 0, $sformatf("write address flip: %0d bytes neither old nor packed", wrong));
   endtask
 
   // A flipped beat total in the generator copy is reported exactly once
@@ -1274,38 +1754,33 @@ module tb_dma;
               4, "param after abort in setup");
   endtask
 
-  // Poison in the middle of a store, then the abort that the sequencer raises
-  task automatic poison_store_case();
-    for (int unsigned round = 0; round < 4; round++) begin
-      int unsigned width;
-      int unsigned index;
-      width = 12 + random_below(21);
-      index = (round == 0) ? 0 : 8 + random_below(240);
-      set_traffic(80, 6);
-      store_case(random_address(round == 2), width, 256, FaultPoison, index, XferMismatch,
-                 $sformatf("poison at %0d width %0d", index, width));
-    end
-  endtask
-
-  task automatic pack_copy_case();
-    for (int unsigned round = 0; round < 3; round++) begin
-      set_traffic(80, 6);
-      store_case(random_address(1'b0), 12 + random_below(21), 512, FaultPackCopy, 1 + random_below(
-                 20), XferMismatch, $sformatf("pack copy mismatch %0d", round));
-    end
+  // RESET VALUES
+  task automatic check_reset_outputs();
+    check(!arvalid && !awvalid && !wvalid && !rready && !bready,
+          "AXI valid and ready low in reset");
+    check(!desc_req_ready && !desc_rsp_valid && !rec_req_ready && !rec_done,
+          "host valid and ready low in reset");
+    check(!xfer_req_ready && !xfer_done && !ld_valid && !st_credit,
+          "sequencer valid and ready low in reset");
+    check(!commit_busy && !commit_done && !desc_fault && !progress && !bus_wait,
+          "commit and progress outputs low in reset");
   endtask
 
   // THROUGHPUT
-  // With a beat every cycle the load stream and the store drain run at one group a cycle.
+  // With a beat every cycle the load stream, the staging of a store and the
+  // W stream of its commit run at one group or beat a cycle.
   task automatic throughput_case();
-    longint unsigned address;
-    longint unsigned started;
-    longint unsigned elapsed;
-    coef_list_t      coefs;
-    xfer_status_e    status;
-    logic            partial;
-    int unsigned     groups;
+    longint unsigned       address;
+    longint unsigned       started;
+    longint unsigned       elapsed;
+    coef_list_t            coefs;
+    xfer_status_e          status;
+    logic                  partial;
+    logic            [2:0] command;
+    int unsigned           groups;
+    int unsigned           beats;
     groups  = MaxN / NumLanes;
+    beats   = MaxN * 4 / BeatBytes;
     address = random_address(1'b0) & ~longint'(4095);
     coefs   = random_coefs(MaxN, coef_limit(CoefWidth));
     pack_into(mem, address, 32, coefs);
@@ -1314,7 +1789,7 @@ module tb_dma;
     load_seen.delete();
     start_transfer(XferLoad, address, 32, MaxN, coef_limit(CoefWidth));
     started = cycle;
-    wait_done(status, partial);
+    wait_done(status);
     elapsed = cycle - started;
     check(status == XferOk && load_seen.size() == MaxN, "full-rate load");
     check(elapsed <= groups + 40, $sformatf(
@@ -1322,16 +1797,36 @@ module tb_dma;
     $display("load of %0d groups at width 32: %0d cycles", groups, elapsed);
     wait_idle();
 
+    new_job();
+    watch_reset();
+    begin
+      staged_store_t store;
+      store.address = address + 8192;
+      store.width   = 32;
+      store.count   = MaxN;
+      store.command = 0;
+      store.coefs   = coefs;
+      job_stores.push_back(store);
+    end
     start_transfer(XferStore, address + 8192, 32, MaxN, 0);
     started = cycle;
     stream_store(coefs, '1, 0);
-    wait_done(status, partial);
+    wait_done(status);
     elapsed = cycle - started;
-    check(status == XferOk, "full-rate store");
+    check(status == XferOk, "full-rate staging");
     check(elapsed <= groups + 40, $sformatf(
-          "full-rate store took %0d cycles for %0d groups", elapsed, groups));
-    $display("store of %0d groups at width 32: %0d cycles", groups, elapsed);
+          "full-rate staging took %0d cycles for %0d groups", elapsed, groups));
+    $display("staging of %0d groups at width 32: %0d cycles", groups, elapsed);
+    job_snapshot();
+    started = cycle;
+    run_commit(status, partial, command);
+    elapsed = cycle - started;
+    check(status == XferOk && !partial, "full-rate commit");
+    check(elapsed <= beats + 40, $sformatf(
+          "full-rate commit took %0d cycles for %0d beats", elapsed, beats));
+    $display("commit of %0d beats: %0d cycles", beats, elapsed);
     wait_idle();
+    check_memory(MemoryAll, "full-rate commit");
   endtask
 
   // RESET IN TRAFFIC
@@ -1343,6 +1838,9 @@ module tb_dma;
     rec_req_valid  <= 1'b0;
     st_valid       <= 1'b0;
     abort          <= 1'b0;
+    commit         <= 1'b0;
+    stage_clear    <= 1'b0;
+    w_hold = 1'b0;
     repeat (2) @(posedge clk);
     check_reset_outputs();
     @(posedge clk);
@@ -1352,8 +1850,11 @@ module tb_dma;
   endtask
 
   task automatic reset_case();
-    longint unsigned address;
-    coef_list_t      coefs;
+    longint unsigned       address;
+    coef_list_t            coefs;
+    xfer_status_e          status;
+    logic                  partial;
+    logic            [2:0] command;
     address = random_address(1'b0);
     coefs   = random_coefs(MaxN, coef_limit(16));
     pack_into(mem, address, 16, coefs);
@@ -1376,18 +1877,46 @@ module tb_dma;
     load_seen.delete();
     load_case(XferLoad, address, 16, MaxN, coef_limit(CoefWidth), coefs, XferOk, MaxN,
               "load in the first cycle after reset");
-    store_case(random_address(1'b1), 13, 256, FaultNone, 0, XferOk, "store after reset");
+
+    new_job();
+    watch_reset();
+    set_traffic(60, 8);
+    stage_store(random_address(1'b0), 16, MaxN, 1, '1, status);
+    job_snapshot();
+    fork
+      run_commit(status, partial, command);
+      begin
+        repeat (40) @(posedge clk);
+        reset_pulse();
+      end
+    join_any
+    disable fork;
+    commit <= 1'b0;
+    wait_idle();
+    check_memory(MemoryOldOrNew, "reset in a commit");
+    store_job(1, 1'b1, "store after reset");
   endtask
 
-  // RESET VALUES
-  task automatic check_reset_outputs();
-    check(!arvalid && !awvalid && !wvalid && !rready && !bready,
-          "AXI valid and ready low in reset");
-    check(!desc_req_ready && !desc_rsp_valid && !rec_req_ready && !rec_done,
-          "host valid and ready low in reset");
-    check(!xfer_req_ready && !xfer_done && !ld_valid && !st_credit,
-          "sequencer valid and ready low in reset");
-  endtask
+  // PROGRESS AND BUS WAIT
+  // Checked against the handshakes the memory model sees, while no flip or
+  // count restart is under way.
+  bit monitor_progress;
+
+  always @(negedge clk) begin
+    if (rst_n && monitor_progress && !u_dma.flush_q) begin
+      if ((arvalid && arready) || (rvalid && rready) || (awvalid && awready)
+          || (wvalid && wready) || (bvalid && bready)) begin
+        check(progress, "progress with every handshake");
+      end
+      if ((arvalid && !arready) || (awvalid && !awready) || (wvalid && !wready)
+          || (reads_outstanding != 0) || (writes_outstanding != 0)) begin
+        check(bus_wait, "bus wait while a handshake or a response is owed");
+      end
+      if (idle) begin
+        check(!bus_wait, "no bus wait while idle");
+      end
+    end
+  end
 
   // MAIN
   initial begin
@@ -1403,6 +1932,12 @@ module tb_dma;
     rst_n              = 1'b0;
     abort              = 1'b0;
     abort_watch        = 1'b0;
+    error_watch        = 1'b0;
+    w_hold             = 1'b0;
+    w_flipped          = 1'b0;
+    aw_window_low      = '0;
+    aw_window_high     = '1;
+    monitor_progress   = 1'b1;
     desc_req_valid     = 1'b0;
     desc_req_addr      = '0;
     rec_req_valid      = 1'b0;
@@ -1414,6 +1949,8 @@ module tb_dma;
     st_data            = '0;
     st_poison          = '0;
     st_residue         = '0;
+    stage_clear        = 1'b0;
+    commit             = 1'b0;
     load_ready_percent = 100;
     set_traffic(100, 4);
     repeat (4) @(posedge clk);
@@ -1425,30 +1962,81 @@ module tb_dma;
     desc_case(RespOkay, "descriptor fetch again");
     record_case(RespOkay, "record write");
     record_case(RespOkay, "record write again");
+    $display("cycle %0d: load_sweep()", cycle);
     load_sweep();
+    $display("cycle %0d: param_case()", cycle);
     param_case();
+    $display("cycle %0d: store_sweep()", cycle);
     store_sweep();
+    $display("cycle %0d: multi_store_case()", cycle);
+    multi_store_case();
+    $display("cycle %0d: full_staging_case()", cycle);
+    full_staging_case();
+    $display("cycle %0d: empty_commit_case()", cycle);
+    empty_commit_case();
+    $display("cycle %0d: stall_case()", cycle);
+    stall_case();
+    $display("cycle %0d: shared_channel_case()", cycle);
     shared_channel_case();
+    $display("cycle %0d: load_range_case()", cycle);
     load_range_case();
+    $display("cycle %0d: load_error_case(RespSlvErr)", cycle);
     load_error_case(RespSlvErr);
+    $display("cycle %0d: load_error_case(RespDecErr)", cycle);
     load_error_case(RespDecErr);
-    store_error_case(RespSlvErr);
-    store_error_case(RespDecErr);
+    $display("cycle %0d: commit_error_case(RespSlvErr)", cycle);
+    commit_error_case(RespSlvErr);
+    $display("cycle %0d: commit_error_case(RespDecErr)", cycle);
+    commit_error_case(RespDecErr);
     desc_case(RespSlvErr, "descriptor SLVERR");
     desc_case(RespDecErr, "descriptor DECERR");
     record_case(RespSlvErr, "record SLVERR");
     record_case(RespDecErr, "record DECERR");
-    poison_store_case();
-    pack_copy_case();
+    $display("cycle %0d: bad_store_case(1'b0)", cycle);
+    bad_store_case(1'b0);
+    $display("cycle %0d: bad_store_case(1'b1)", cycle);
+    bad_store_case(1'b1);
+    $display("cycle %0d: commit_refused_case()", cycle);
+    commit_refused_case();
+    $display("cycle %0d: abort_load_case()", cycle);
     abort_load_case();
-    abort_store_case(1'b0);
-    abort_store_case(1'b1);
+    $display("cycle %0d: abort_before_commit_case(1'b0)", cycle);
+    abort_before_commit_case(1'b0);
+    $display("cycle %0d: abort_before_commit_case(1'b1)", cycle);
+    abort_before_commit_case(1'b1);
+    $display("cycle %0d: abort_commit_case()", cycle);
+    abort_commit_case();
+    $display("cycle %0d: flip_case(0)", cycle);
     flip_case(0);
+    $display("cycle %0d: flip_case(1)", cycle);
     flip_case(1);
-    flip_store_case();
+    $display("cycle %0d: flip_total_case()", cycle);
     flip_total_case();
+    $display("cycle %0d: abort_setup_case()", cycle);
     abort_setup_case();
+    monitor_progress = 1'b0;
+    $display("cycle %0d: commit_flip_case(FlipAwLoaded)", cycle);
+    commit_flip_case(FlipAwLoaded);
+    $display("cycle %0d: commit_flip_case(FlipAwHeld)", cycle);
+    commit_flip_case(FlipAwHeld);
+    $display("cycle %0d: commit_flip_case(FlipBurstCopy)", cycle);
+    commit_flip_case(FlipBurstCopy);
+    $display("cycle %0d: commit_flip_case(FlipWRegister)", cycle);
+    commit_flip_case(FlipWRegister);
+    $display("cycle %0d: commit_flip_case(FlipStagingDouble)", cycle);
+    commit_flip_case(FlipStagingDouble);
+    $display("cycle %0d: commit_flip_case(FlipStagingSingle)", cycle);
+    commit_flip_case(FlipStagingSingle);
+    $display("cycle %0d: commit_flip_case(FlipResponseCount)", cycle);
+    commit_flip_case(FlipResponseCount);
+    $display("cycle %0d: read_count_flip_case()", cycle);
+    read_count_flip_case();
+    $display("cycle %0d: desc_fault_case()", cycle);
+    desc_fault_case();
+    monitor_progress = 1'b1;
+    $display("cycle %0d: throughput_case()", cycle);
     throughput_case();
+    $display("cycle %0d: reset_case()", cycle);
     reset_case();
     wait_idle();
     check(credits == StoreFifoDepth, "every store credit returned");
