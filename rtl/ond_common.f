@@ -34,6 +34,7 @@ checker/ond_chk_setup.sv
 checker/ond_chk_shadow.sv
 checker/ond_chk_bind.sv
 checker/ond_checker.sv
+dma/ond_dma_queue.sv
 dma/ond_dma_burst.sv
 dma/ond_dma_unpack.sv
 dma/ond_dma_pack.sv

@@ -298,7 +298,7 @@ module ond_dma
   logic                               store_fifo_empty;
   logic                               store_fifo_full;
   logic         [StoreCountWidth-1:0] store_fifo_count;
-  logic         [StoreCountWidth-1:0] store_count_copy_q;  // inverted
+  logic                               store_fifo_error;
   logic                               store_fifo_pop;
   logic                               group_take;
   logic                               credit_q;
@@ -308,7 +308,7 @@ module ond_dma
   assign store_fifo_in.poison  = st_poison_i;
   assign store_fifo_pop        = group_take || (store_flush_q && !store_fifo_empty);
 
-  ond_fifo #(
+  ond_dma_queue #(
       .Width($bits(store_group_t)),
       .Depth(StoreFifoDepth)
   ) u_store_fifo (
@@ -321,7 +321,8 @@ module ond_dma
       .data_o (store_fifo_head),
       .empty_o(store_fifo_empty),
       .full_o (store_fifo_full),
-      .count_o(store_fifo_count)
+      .count_o(store_fifo_count),
+      .error_o(store_fifo_error)
   );
 
   // Residue of every queued coefficient, checked as it leaves the queue, so a
@@ -344,14 +345,11 @@ module ond_dma
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      store_flush_q      <= 1'b0;
-      credit_q           <= 1'b0;
-      store_count_copy_q <= '1;
+      store_flush_q <= 1'b0;
+      credit_q      <= 1'b0;
     end else begin
       store_flush_q <= abort_i || (store_flush_q && !store_fifo_empty);
       credit_q <= store_fifo_pop;
-      store_count_copy_q <= ~(~store_count_copy_q + StoreCountWidth'(st_valid_i)
-                              - StoreCountWidth'(store_fifo_pop));
     end
   end
 
@@ -532,18 +530,19 @@ module ond_dma
   );
 
   // BUS COUNT MISMATCH
-  // After the two copies of a bus count disagree, every R beat and B
+  // After the two copies of a bus count or flag disagree, every R beat and B
   // response is taken and dropped, owed W beats go out without strobes and
-  // nothing new is issued. Once the bus has been silent for QuietCycles the
-  // counts restart from zero, so a flipped count can never leave the DMA
-  // waiting for a beat or a response that will not come.
+  // nothing new is issued. Once no beat, response or handshake has been seen
+  // for QuietCycles the counts and flags restart from zero, so a flip can
+  // never leave the DMA waiting for a beat or a response that will not come.
+  // A VALID still held at that point is dropped against the AXI rule,
+  // because the subordinate has shown it will not take it.
   logic [QuietWidth-1:0] quiet_q;
   logic                  bus_active;
 
-  assign count_mismatch = read_count_mismatch || write_count_mismatch
-      || (store_fifo_count != ~store_count_copy_q);
-  assign bus_active = m_axi_rvalid_i || m_axi_bvalid_i || m_axi_arvalid_o || m_axi_awvalid_o
-      || m_axi_wvalid_o;
+  assign count_mismatch = read_count_mismatch || write_count_mismatch || store_fifo_error;
+  assign bus_active = m_axi_rvalid_i || m_axi_bvalid_i || (m_axi_arvalid_o && m_axi_arready_i)
+      || (m_axi_awvalid_o && m_axi_awready_i) || (m_axi_wvalid_o && m_axi_wready_i);
   assign flush_clear = flush_q && !bus_active && (quiet_q == QuietWidth'(QuietCycles));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

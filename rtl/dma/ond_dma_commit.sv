@@ -80,8 +80,15 @@ module ond_dma_commit
   logic                list_end;
   logic                drained;
   logic                done_d;
+  logic                state_error;
+  logic                index_error;
+  commit_state_e       state_copy_q;  // inverted
+  commit_state_e       state_copy;
+  logic          [2:0] index_copy_q;  // inverted
+  logic                halt;
+  logic                advance;
 
-  assign busy = (state_q != CommitIdle);
+  assign busy = (state_q != CommitIdle) || (state_copy != CommitIdle);
   assign list_end = ({1'b0, index_q} >= (EntryIndexWidth + 1)'(entries_i))
       || (index_q >= 3'(MaxCommands));
   assign entry_disagree = (entries_i != entries_copy_i)
@@ -94,8 +101,9 @@ module ond_dma_commit
   // A commit with a bad staged beat sends nothing. One that finishes
   // without reading every staged beat has lost count somewhere.
   assign detect = busy
-      && (store_detect_i || count_mismatch_i || pointer_error_i || entry_disagree
-          || burst_disagree || ((state_q == CommitNext) && (index_q == '0) && staged_bad_i)
+      && (store_detect_i || count_mismatch_i || pointer_error_i || entry_disagree || state_error
+          || index_error || burst_disagree
+          || ((state_q == CommitNext) && (index_q == '0) && staged_bad_i)
           || ((state_q == CommitDrain) && drained && !stopped_q && !read_done_i));
 
   // FIRST EVENT
@@ -119,47 +127,56 @@ module ond_dma_commit
   end
 
   // WALK
-  always_comb begin
-    state_d       = state_q;
-    index_d       = index_q;
-    done_d        = 1'b0;
-    burst_start_o = 1'b0;
-    unique case (state_q)
-      CommitIdle: begin
-        if (commit_i) begin
-          state_d = CommitNext;
-          index_d = '0;
-        end
-      end
-      CommitNext: begin
-        if (stopped_q || event_now || list_end) begin
-          state_d = CommitDrain;
-        end else begin
-          burst_start_o = 1'b1;
-          state_d       = CommitSetup;
-        end
-      end
-      CommitSetup: begin
-        state_d = (stopped_q || event_now) ? CommitDrain : CommitIssue;
-      end
-      CommitIssue: begin
-        if (stopped_q || event_now) begin
-          state_d = CommitDrain;
-        end else if (!burst_pending_i) begin
-          state_d = CommitNext;
-          index_d = index_q + 3'd1;
-        end
-      end
-      CommitDrain: begin
-        if (drained) begin
-          state_d = CommitIdle;
-          done_d  = 1'b1;
-        end
-      end
-      default: begin
-        state_d = CommitIdle;
-      end
+  // The state and the list index are held twice, the copies inverted and
+  // stepped from their own values. A disagreement is a detection, and both
+  // then go to the drain state so that the commit still ends.
+  function automatic commit_state_e walk_next(commit_state_e state, logic start, logic stop,
+                                              logic at_end, logic pending, logic quiet);
+    unique case (state)
+      CommitIdle:  return start ? CommitNext : CommitIdle;
+      CommitNext:  return (stop || at_end) ? CommitDrain : CommitSetup;
+      CommitSetup: return stop ? CommitDrain : CommitIssue;
+      CommitIssue: return stop ? CommitDrain : (pending ? CommitIssue : CommitNext);
+      CommitDrain: return quiet ? CommitIdle : CommitDrain;
+      default:     return CommitDrain;
     endcase
+  endfunction
+
+  assign state_copy  = commit_state_e'(~state_copy_q);
+  assign halt        = stopped_q || event_now;
+  assign advance     = (state_q == CommitIssue) && !halt && !burst_pending_i;
+  assign state_error = (state_q != state_copy);
+  assign index_error = (index_q != ~index_copy_q);
+
+  always_comb begin
+    state_d       = walk_next(state_q, commit_i, halt, list_end, burst_pending_i, drained);
+    index_d       = index_q;
+    done_d        = (state_q == CommitDrain) && (state_copy == CommitDrain) && drained;
+    burst_start_o = (state_q == CommitNext) && !halt && !list_end && !state_error;
+    if ((state_q == CommitIdle) && commit_i) begin
+      index_d = '0;
+    end else if (advance) begin
+      index_d = index_q + 3'd1;
+    end
+    if (state_error) begin
+      state_d = CommitDrain;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_copy_q <= commit_state_e'(~CommitIdle);
+      index_copy_q <= '1;
+    end else begin
+      state_copy_q <= commit_state_e'(~(state_error ? CommitDrain : walk_next(
+          state_copy, commit_i, halt, list_end, burst_pending_i, drained
+      )));
+      if ((state_copy == CommitIdle) && commit_i) begin
+        index_copy_q <= '1;
+      end else if ((state_copy == CommitIssue) && !halt && !burst_pending_i) begin
+        index_copy_q <= ~(~index_copy_q + 3'd1);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

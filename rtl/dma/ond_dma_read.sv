@@ -152,6 +152,8 @@ module ond_dma_read
       ar_kind_q      <= BurstDesc;
       ar_addr_copy_q <= '1;
       ar_len_copy_q  <= '1;
+    end else if (flush_clear_i) begin
+      ar_valid_q <= 1'b0;
     end else if (desc_take) begin
       ar_valid_q     <= 1'b1;
       ar_addr_q      <= desc_req_addr_i;
@@ -186,7 +188,10 @@ module ond_dma_read
   logic         queue_pop;
   queue_count_t load_bursts_q;
 
-  ond_fifo #(
+  logic         queue_error;
+  logic         load_fifo_error;
+
+  ond_dma_queue #(
       .Width(1),
       .Depth(AxiMaxOutstanding)
   ) u_queue (
@@ -199,35 +204,29 @@ module ond_dma_read
       .data_o (queue_head),
       .empty_o(queue_empty),
       .full_o (queue_full),
-      .count_o(queue_count)
+      .count_o(queue_count),
+      .error_o(queue_error)
   );
 
-  // BUS COUNT COPIES (inverted)
-  queue_count_t queue_count_copy_q;
+  // LOAD BURSTS IN FLIGHT (second copy inverted)
   queue_count_t load_bursts_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_bursts_q      <= '0;
       load_bursts_copy_q <= '1;
-      queue_count_copy_q <= '1;
     end else if (flush_clear_i) begin
       load_bursts_q      <= '0;
       load_bursts_copy_q <= '1;
-      queue_count_copy_q <= '1;
     end else begin
       load_bursts_q <= load_bursts_q + queue_count_t'(burst_take_o)
           - queue_count_t'(queue_pop && r_head_load);
       load_bursts_copy_q <= ~(~load_bursts_copy_q + queue_count_t'(burst_take_o)
                               - queue_count_t'(queue_pop && r_head_load));
-      queue_count_copy_q <= ~(~queue_count_copy_q + queue_count_t'(desc_take || burst_take_o)
-                              - queue_count_t'(queue_pop));
     end
   end
 
   assign bursts_pending_o = (load_bursts_q != '0);
-  assign count_mismatch_o = (queue_count != ~queue_count_copy_q)
-      || (load_bursts_q != ~load_bursts_copy_q);
 
   // UNPACK (two copies)
   fill_t                      unpack_fill;
@@ -307,7 +306,7 @@ module ond_dma_read
     end
   end
 
-  ond_fifo #(
+  ond_dma_queue #(
       .Width($bits(load_group_t)),
       .Depth(LoadFifoDepth)
   ) u_load_fifo (
@@ -320,7 +319,8 @@ module ond_dma_read
       .data_o (load_fifo_head),
       .empty_o(load_fifo_empty),
       .full_o (load_fifo_full),
-      .count_o(load_fifo_count)
+      .count_o(load_fifo_count),
+      .error_o(load_fifo_error)
   );
 
   // LOAD STREAM
@@ -359,7 +359,17 @@ module ond_dma_read
   logic                     desc_rsp_fault_q;
   logic                     desc_last;
 
-  assign desc_beat = (r_fire && !queue_empty && !r_head_load && !desc_fill_q) || desc_fill_q;
+  logic                     desc_fill_start;
+  logic                     desc_filling;
+  logic                     desc_fill_copy_q;
+  logic                     desc_open_copy_q;
+
+  // At a count restart a fetch is only made up when both copies of its flag
+  // agree that it is open. A flag set by a flip alone is simply cleared.
+  assign desc_fill_start = flush_clear_i && desc_open_q && !desc_open_copy_q
+      && !(desc_beat && desc_last);
+  assign desc_filling = desc_fill_q && !desc_fill_copy_q;
+  assign desc_beat = (r_fire && !queue_empty && !r_head_load && !desc_fill_q) || desc_filling;
   assign desc_last = (desc_beat_q == DescBeatWidth'(DescBeats - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -371,12 +381,12 @@ module ond_dma_read
     end else begin
       if (desc_take) begin
         desc_open_q <= 1'b1;
-      end else if (desc_beat && desc_last) begin
+      end else if ((desc_beat && desc_last) || (flush_clear_i && !desc_fill_start)) begin
         desc_open_q <= 1'b0;
       end
-      if (flush_clear_i && desc_open_q && !(desc_beat && desc_last)) begin
+      if (desc_fill_start) begin
         desc_fill_q <= 1'b1;
-      end else if (desc_beat && desc_last) begin
+      end else if ((desc_beat && desc_last) || flush_clear_i) begin
         desc_fill_q <= 1'b0;
       end
       if (desc_take) begin
@@ -393,6 +403,28 @@ module ond_dma_read
     end
   end
 
+  // Flag copies (inverted), each following its own state
+  logic ar_valid_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_copy_q  <= 1'b1;
+      desc_open_copy_q <= 1'b1;
+      desc_fill_copy_q <= 1'b1;
+    end else begin
+      ar_valid_copy_q <= flush_clear_i
+          || !(desc_take || burst_take_o || (!ar_valid_copy_q && !ar_fire));
+      desc_open_copy_q <= !(desc_take || (!desc_open_copy_q && !(desc_beat && desc_last)
+                                          && !(flush_clear_i && !desc_fill_start)));
+      desc_fill_copy_q <= !(desc_fill_start
+                            || (!desc_fill_copy_q && !(desc_beat && desc_last) && !flush_clear_i));
+    end
+  end
+
+  assign count_mismatch_o = queue_error || load_fifo_error
+      || (load_bursts_q != ~load_bursts_copy_q) || (ar_valid_q == ar_valid_copy_q)
+      || (desc_open_q == desc_open_copy_q) || (desc_fill_q == desc_fill_copy_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_rsp_valid_q <= 1'b0;
@@ -401,13 +433,12 @@ module ond_dma_read
       desc_rsp_resp_q  <= AxiRespOkay;
       desc_rsp_fault_q <= 1'b0;
     end else begin
-      desc_rsp_valid_q <= desc_beat && desc_open_q;
-      desc_rsp_fault_q <= desc_beat && desc_open_q && desc_last
-          && (desc_fault_q || desc_fill_q || flush_i);
+      desc_rsp_valid_q <= desc_beat;
+      desc_rsp_fault_q <= desc_beat && desc_last && (desc_fault_q || desc_filling || flush_i);
       if (desc_beat) begin
-        desc_rsp_data_q <= desc_fill_q ? '0 : m_axi_rdata_i;
+        desc_rsp_data_q <= desc_filling ? '0 : m_axi_rdata_i;
         desc_rsp_last_q <= desc_last;
-        desc_rsp_resp_q <= desc_fill_q ? AxiRespOkay : m_axi_rresp_i;
+        desc_rsp_resp_q <= desc_filling ? AxiRespOkay : m_axi_rresp_i;
       end
     end
   end

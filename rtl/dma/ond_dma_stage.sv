@@ -243,7 +243,8 @@ module ond_dma_stage
   xfer_req_t [    MaxCommands-1:0] list_copy_q;
   logic                            list_add;
 
-  assign list_add = start_i && (req_i.kind == XferStore) && (entries_q < EntryIndexWidth'(MaxCommands));
+  assign list_add = start_i && (req_i.kind == XferStore)
+      && (entries_q < EntryIndexWidth'(MaxCommands));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,6 +281,7 @@ module ond_dma_stage
   logic [PrefetchCountWidth-1:0] prefetch_count;
   logic                          read_ptr_mismatch;
   logic                          beat_single;
+  logic                          prefetch_error;
 
   assign read_ptr_mismatch = (read_ptr_q != ~read_ptr_copy_q);
   assign read_issue = read_enable_i && (read_ptr_q < write_ptr_q)
@@ -304,7 +306,7 @@ module ond_dma_stage
     end
   end
 
-  ond_fifo #(
+  ond_dma_queue #(
       .Width(CodeWidth),
       .Depth(PrefetchDepth)
   ) u_prefetch (
@@ -317,7 +319,8 @@ module ond_dma_stage
       .data_o (prefetch_head),
       .empty_o(prefetch_empty),
       .full_o (prefetch_full),
-      .count_o(prefetch_count)
+      .count_o(prefetch_count),
+      .error_o(prefetch_error)
   );
 
   ond_secded_dec #(
@@ -331,7 +334,7 @@ module ond_dma_stage
 
   assign beat_valid_o = !prefetch_empty;
   assign read_done_o = (read_ptr_q == write_ptr_q) && !read_pending_q && prefetch_empty;
-  assign pointer_error_o = read_ptr_mismatch || write_ptr_mismatch;
+  assign pointer_error_o = read_ptr_mismatch || write_ptr_mismatch || prefetch_error;
 
   // ASSERTIONS
   `OND_ASSERT(StagingWriteInRange, write_o |-> (write_ptr_q < stage_addr_t'(StagingBeats)))

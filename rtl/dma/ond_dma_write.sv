@@ -80,6 +80,7 @@ module ond_dma_write
   } write_kind_e;
 
   typedef struct packed {
+    logic        parity;   // even over the entry
     write_kind_e kind;
     logic [2:0]  command;
     logic        bad;      // address failed its check while held
@@ -87,6 +88,7 @@ module ond_dma_write
   } write_burst_t;
 
   typedef struct packed {
+    logic        parity;   // even over the entry
     write_kind_e kind;
     logic [2:0]  command;
     logic        bad;
@@ -101,6 +103,7 @@ module ond_dma_write
   addr_t              aw_addr_q;
   logic         [7:0] aw_len_q;
   write_kind_e        aw_kind_q;
+  logic               aw_kind_copy_q;  // inverted
   logic         [2:0] aw_command_q;
   addr_t              aw_addr_copy_q;  // inverted
   logic         [7:0] aw_len_copy_q;  // inverted
@@ -112,6 +115,11 @@ module ond_dma_write
   logic               aw_fire;
   logic               rec_take;
   logic               rec_busy_q;
+  logic               aw_loaded_copy_q;  // inverted
+  logic               aw_valid_copy_q;  // inverted
+  logic               w_valid_copy_q;  // inverted
+  logic               rec_busy_copy_q;  // inverted
+  logic               rec_open_copy_q;  // inverted
   record_t            rec_data_q;
   logic               response_queue_full;
   logic               response_queue_empty;
@@ -135,16 +143,21 @@ module ond_dma_write
       aw_addr_q      <= '0;
       aw_len_q       <= '0;
       aw_kind_q      <= BurstRecord;
+      aw_kind_copy_q <= 1'b1;
       aw_command_q   <= '0;
       aw_addr_copy_q <= '1;
       aw_len_copy_q  <= '1;
       aw_bad_q       <= 1'b0;
+    end else if (flush_clear_i) begin
+      aw_loaded_q <= 1'b0;
+      aw_valid_q  <= 1'b0;
     end else begin
       if (rec_take) begin
         aw_loaded_q    <= 1'b1;
         aw_addr_q      <= rec_req_addr_i;
         aw_len_q       <= 8'(RecordBeats - 1);
         aw_kind_q      <= BurstRecord;
+        aw_kind_copy_q <= 1'b1;
         aw_command_q   <= '0;
         aw_addr_copy_q <= ~rec_req_addr_i;
         aw_len_copy_q  <= ~8'(RecordBeats - 1);
@@ -153,6 +166,7 @@ module ond_dma_write
         aw_addr_q      <= burst_addr_i;
         aw_len_q       <= burst_len_i;
         aw_kind_q      <= BurstStore;
+        aw_kind_copy_q <= 1'b0;
         aw_command_q   <= burst_command_i;
         aw_addr_copy_q <= ~burst_addr_copy_i;
         aw_len_copy_q  <= ~burst_len_copy_i;
@@ -205,8 +219,12 @@ module ond_dma_write
   assign write_queue_in.command = aw_command_q;
   assign write_queue_in.bad     = aw_bad_q || aw_mismatch;
   assign write_queue_in.len     = aw_len_q;
+  assign write_queue_in.parity  = ^{aw_kind_q, aw_command_q, aw_bad_q || aw_mismatch, aw_len_q};
 
-  ond_fifo #(
+  logic write_queue_error;
+  logic response_queue_error;
+
+  ond_dma_queue #(
       .Width($bits(write_burst_t)),
       .Depth(AxiMaxOutstanding)
   ) u_write_queue (
@@ -219,19 +237,21 @@ module ond_dma_write
       .data_o (write_queue_head),
       .empty_o(write_queue_empty),
       .full_o (write_queue_full),
-      .count_o(write_queue_count)
+      .count_o(write_queue_count),
+      .error_o(write_queue_error)
   );
 
   assign response_queue_in.kind    = aw_kind_q;
   assign response_queue_in.command = aw_command_q;
   assign response_queue_in.bad     = aw_bad_q || aw_mismatch;
+  assign response_queue_in.parity  = ^{aw_kind_q, aw_command_q, aw_bad_q || aw_mismatch};
 
   // Responses with nothing owed are taken and dropped.
   assign m_axi_bready_o            = active_i;
   assign b_fire                    = m_axi_bvalid_i && m_axi_bready_o;
   assign b_pop                     = b_fire && !response_queue_empty;
 
-  ond_fifo #(
+  ond_dma_queue #(
       .Width($bits(response_t)),
       .Depth(AxiMaxOutstanding)
   ) u_response_queue (
@@ -244,12 +264,11 @@ module ond_dma_write
       .data_o (response_queue_head),
       .empty_o(response_queue_empty),
       .full_o (response_queue_full),
-      .count_o(response_queue_count)
+      .count_o(response_queue_count),
+      .error_o(response_queue_error)
   );
 
-  // BUS COUNT COPIES (inverted)
-  queue_count_t write_queue_count_copy_q;
-  queue_count_t response_count_copy_q;
+  // STORE BURSTS OWED A RESPONSE (second copy inverted)
   queue_count_t store_bursts_q;
   queue_count_t store_bursts_copy_q;
   logic         store_b_fire;
@@ -258,20 +277,12 @@ module ond_dma_write
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_queue_count_copy_q <= '1;
-      response_count_copy_q    <= '1;
-      store_bursts_q           <= '0;
-      store_bursts_copy_q      <= '1;
+      store_bursts_q      <= '0;
+      store_bursts_copy_q <= '1;
     end else if (flush_clear_i) begin
-      write_queue_count_copy_q <= '1;
-      response_count_copy_q    <= '1;
-      store_bursts_q           <= '0;
-      store_bursts_copy_q      <= '1;
+      store_bursts_q      <= '0;
+      store_bursts_copy_q <= '1;
     end else begin
-      write_queue_count_copy_q <= ~(~write_queue_count_copy_q + queue_count_t'(aw_fire)
-                                    - queue_count_t'(write_queue_pop));
-      response_count_copy_q <= ~(~response_count_copy_q + queue_count_t'(aw_fire)
-                                 - queue_count_t'(b_pop));
       store_bursts_q <= store_bursts_q + queue_count_t'(aw_fire && (aw_kind_q == BurstStore))
           - queue_count_t'(store_b_fire);
       store_bursts_copy_q <= ~(~store_bursts_copy_q
@@ -365,6 +376,7 @@ module ond_dma_write
         w_valid_q <= 1'b0;
       end
       if (flush_clear_i) begin
+        w_valid_q     <= 1'b0;
         w_beat_q      <= '0;
         w_beat_copy_q <= '1;
       end
@@ -411,12 +423,18 @@ module ond_dma_write
   logic       rec_done_q;
   logic [1:0] rec_done_resp_q;
   logic       rec_b_fire;
+  logic       rec_lost;
   logic       rec_drop;
   logic       rec_w_bad_q;
   logic       rec_open_q;
 
-  assign rec_b_fire = b_pop && (response_queue_head.kind == BurstRecord);
-  assign rec_drop   = aw_loaded_q && (aw_kind_q == BurstRecord) && aw_drop;
+  // A record response counts only while either copy of the open flag is set,
+  // so a burst repeated by a flip never reports a second record. At a count
+  // restart a record is reported lost only when both copies hold it open.
+  assign rec_b_fire = b_pop && (response_queue_head.kind == BurstRecord)
+      && (rec_open_q || !rec_open_copy_q);
+  assign rec_lost = flush_clear_i && rec_open_q && !rec_open_copy_q;
+  assign rec_drop = aw_loaded_q && (aw_kind_q == BurstRecord) && aw_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -441,10 +459,10 @@ module ond_dma_write
       end else if (w_bad && (w_kind_q == BurstRecord)) begin
         rec_w_bad_q <= 1'b1;
       end
-      rec_done_q <= rec_b_fire || rec_drop || (flush_clear_i && rec_open_q);
+      rec_done_q <= rec_b_fire || rec_drop || rec_lost;
       if (rec_b_fire) begin
         rec_done_resp_q <= (response_queue_head.bad || rec_w_bad_q) ? AxiRespSlvErr : m_axi_bresp_i;
-      end else if (rec_drop || (flush_clear_i && rec_open_q)) begin
+      end else if (rec_drop || rec_lost) begin
         rec_done_resp_q <= AxiRespSlvErr;
       end
     end
@@ -452,6 +470,41 @@ module ond_dma_write
 
   assign rec_done_o = rec_done_q;
   assign rec_done_resp_o = rec_done_resp_q;
+
+  // CONTROL FLAG COPIES (inverted)
+  // Each copy follows the same set and clear events from its own state, so a
+  // flip of a flag or of its copy shows as a bus count mismatch.
+  logic flag_mismatch;
+  logic queue_parity_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_loaded_copy_q <= 1'b1;
+      aw_valid_copy_q  <= 1'b1;
+      w_valid_copy_q   <= 1'b1;
+      rec_busy_copy_q  <= 1'b1;
+      rec_open_copy_q  <= 1'b1;
+    end else if (flush_clear_i) begin
+      aw_loaded_copy_q <= 1'b1;
+      aw_valid_copy_q  <= 1'b1;
+      w_valid_copy_q   <= 1'b1;
+      rec_busy_copy_q  <= 1'b1;
+      rec_open_copy_q  <= 1'b1;
+    end else begin
+      aw_loaded_copy_q <= !(rec_take || burst_take_o);
+      aw_valid_copy_q <= !((!aw_loaded_copy_q && !aw_drop) || (!aw_valid_copy_q && !aw_fire));
+      w_valid_copy_q <= !(w_load || (!w_valid_copy_q && !m_axi_wready_i));
+      rec_busy_copy_q <= !(rec_take || (!rec_busy_copy_q
+                                        && !((write_queue_pop && w_head_record) || rec_drop)));
+      rec_open_copy_q <= !(rec_take || (!rec_open_copy_q && !(rec_b_fire || rec_drop)));
+    end
+  end
+
+  assign flag_mismatch = (aw_kind_q == aw_kind_copy_q) || (aw_loaded_q == aw_loaded_copy_q) || (aw_valid_q == aw_valid_copy_q)
+      || (w_valid_q == w_valid_copy_q) || (rec_busy_q == rec_busy_copy_q)
+      || (rec_open_q == rec_open_copy_q);
+  assign queue_parity_error = (!write_queue_empty && ^write_queue_head)
+      || (!response_queue_empty && ^response_queue_head);
 
   // EVENTS
   assign w_fail = w_bad && !w_bad_seen_q;
@@ -471,9 +524,9 @@ module ond_dma_write
   assign store_command_o = (!write_queue_empty && !w_head_record) ? write_queue_head.command
                                                                  : aw_command_q;
 
-  assign count_mismatch_o = (write_queue_count != ~write_queue_count_copy_q)
-      || (response_queue_count != ~response_count_copy_q)
-      || (store_bursts_q != ~store_bursts_copy_q) || (w_beat_q != ~w_beat_copy_q);
+  assign count_mismatch_o = flag_mismatch || queue_parity_error || write_queue_error
+      || response_queue_error || (store_bursts_q != ~store_bursts_copy_q)
+      || (w_beat_q != ~w_beat_copy_q);
 
   assign progress_o = aw_fire || w_fire || b_fire;
   assign bus_wait_o = (aw_valid_q && !m_axi_awready_i) || (w_valid_q && !m_axi_wready_i)
