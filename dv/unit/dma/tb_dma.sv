@@ -184,6 +184,9 @@ module tb_dma;
   int unsigned passed;
   int unsigned failed;
 
+  bit protocol_checks;  // bus rule checks of the memory model
+  bit monitor_progress;  // progress and bus wait checks
+
   function automatic void check(bit condition, string what);
     if (condition) begin
       passed++;
@@ -259,6 +262,9 @@ module tb_dma;
                                         logic [AxiIdWidth-1:0] id, string channel);
     longint unsigned last_byte;
     last_byte = address + (longint'(len) + 1) * BeatBytes - 1;
+    if (!protocol_checks) begin
+      return;
+    end
     check(id == '0, {channel, " ID is 0"});
     check(size == 3'(LogBeatBytes), {channel, " full-width beats"});
     check(burst == 2'b01, {channel, " INCR burst"});
@@ -280,7 +286,7 @@ module tb_dma;
   logic [AxiDataWidth+AxiStrbWidth:0] w_payload_prev;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && protocol_checks) begin
       if (arvalid_prev && !arready_prev) begin
         check(arvalid && ({araddr, arlen} == ar_payload_prev), "AR held until ready");
       end
@@ -332,7 +338,7 @@ module tb_dma;
       if (arvalid && arready) begin
         burst_t burst;
         check_address(araddr, arlen, arsize, arburst, arcache, arprot, arid, "AR");
-        check(reads_outstanding < 4, "at most four reads outstanding");
+        check(reads_outstanding < 4 || !protocol_checks, "at most four reads outstanding");
         burst.address = araddr;
         burst.len     = arlen;
         burst.due     = cycle + read_latency;
@@ -420,7 +426,7 @@ module tb_dma;
       if (awvalid && awready) begin
         burst_t burst;
         check_address(awaddr, awlen, awsize, awburst, awcache, awprot, awid, "AW");
-        check(writes_outstanding < 4, "at most four writes outstanding");
+        check(writes_outstanding < 4 || !protocol_checks, "at most four writes outstanding");
         if ((awaddr < aw_window_low) || (awaddr > aw_window_high)) begin
           aw_outside++;
         end
@@ -470,7 +476,8 @@ module tb_dma;
           logic [1:0] beat_resp;
           beat_addr = write_bursts[0].address + longint'(beat) * BeatBytes;
           beat_resp = resp_for(beat_addr, 1'b1);
-          check(write_beats[0].last == (beat == write_bursts[0].len), "WLAST on the last beat");
+          check(write_beats[0].last == (beat == write_bursts[0].len) || !protocol_checks,
+                "WLAST on the last beat");
           if (beat_resp != RespOkay) begin
             burst_resp = beat_resp;
           end else begin
@@ -1269,7 +1276,8 @@ module tb_dma;
     aw_start   = aw_count;
     flip_beat  = 10 + random_below(60);
     if (which == FlipStagingDouble || which == FlipStagingSingle) begin
-      flip_word = u_dma.u_stage.u_staging.gen_macro.gen_row[0].gen_column[0].u_macro.memory[flip_beat];
+      flip_word =
+          u_dma.u_stage.u_staging.gen_macro.gen_row[0].gen_column[0].u_macro.memory[flip_beat];
       flip_word[3] = ~flip_word[3];
       if (which == FlipStagingDouble) begin
         flip_word[40] = ~flip_word[40];
@@ -1283,7 +1291,8 @@ module tb_dma;
         unique case (which)
           FlipAwLoaded: begin
             @(negedge clk);
-            while (!(u_dma.u_write.aw_loaded_q && u_dma.u_write.aw_kind_q && aw_count >= aw_start + 2)) begin
+            while (!(u_dma.u_write.aw_loaded_q && u_dma.u_write.aw_kind_q
+                     && aw_count >= aw_start + 2)) begin
               @(negedge clk);
             end
             flip_aw_addr = u_dma.u_write.aw_addr_q;
@@ -1352,13 +1361,13 @@ module tb_dma;
             while (writes_outstanding < 2) begin
               @(negedge clk);
             end
-            flip_count = 3'(u_dma.u_write.response_count_copy_q);
+            flip_count = 3'(u_dma.u_write.u_response_queue.count_copy_q);
             flip_count[0] = ~flip_count[0];
-            force u_dma.u_write.response_count_copy_q = $bits(
-                u_dma.u_write.response_count_copy_q
+            force u_dma.u_write.u_response_queue.count_copy_q = $bits(
+                u_dma.u_write.u_response_queue.count_copy_q
             )'(flip_count);
             #1;
-            release u_dma.u_write.response_count_copy_q;
+            release u_dma.u_write.u_response_queue.count_copy_q;
           end
           default: begin
           end
@@ -1404,11 +1413,11 @@ module tb_dma;
     while (reads_outstanding < 2) begin
       @(negedge clk);
     end
-    flip_count = 3'(u_dma.u_read.queue_count_copy_q);
+    flip_count = 3'(u_dma.u_read.u_queue.count_copy_q);
     flip_count[1] = ~flip_count[1];
-    force u_dma.u_read.queue_count_copy_q = $bits(u_dma.u_read.queue_count_copy_q)'(flip_count);
+    force u_dma.u_read.u_queue.count_copy_q = $bits(u_dma.u_read.u_queue.count_copy_q)'(flip_count);
     #1;
-    release u_dma.u_read.queue_count_copy_q;
+    release u_dma.u_read.u_queue.count_copy_q;
     repeat (4) @(posedge clk);
     check(err_dup_count > dup_before, "read count flip: duplicate detector");
     abort <= 1'b1;
@@ -1419,6 +1428,192 @@ module tb_dma;
     set_traffic(100, 4);
     load_case(XferLoad, address, 20, 256, coef_limit(CoefWidth), coefs, XferOk, 256,
               "load after a read count flip");
+  endtask
+
+  // NO HANG AFTER ANY FLIP
+  // One flip of a control register or count during a commit beside a
+  // descriptor fetch and a record write. Whatever the flip does to the bus,
+  // the commit, the fetch and the record must each end, and the DMA must
+  // become idle. Assertions are off here, as the flips break the invariants
+  // they check on purpose. Each round ends with a reset of the DMA and of the
+  // memory model.
+  localparam int unsigned HangSites = 29;
+
+  int unsigned desc_beats_seen;
+  int unsigned rec_done_seen;
+  int unsigned commit_done_seen;
+
+  always @(posedge clk) begin
+    if (desc_rsp_valid) begin
+      desc_beats_seen++;
+    end
+    if (rec_done) begin
+      rec_done_seen++;
+    end
+    if (commit_done) begin
+      commit_done_seen++;
+    end
+  end
+
+  function automatic string hang_site_name(int unsigned site);
+    unique case (site)
+      0: return "u_write.aw_loaded_q";
+      1: return "u_write.aw_valid_q";
+      2: return "u_write.w_valid_q";
+      3: return "u_write.w_beat_q";
+      4: return "u_write.rec_busy_q";
+      5: return "u_write.rec_open_q";
+      6: return "u_write.u_write_queue.count_q";
+      7: return "u_write.u_response_queue.count_q";
+      8: return "u_write.store_bursts_q";
+      9: return "u_read.u_queue.count_q";
+      10: return "u_read.load_bursts_q";
+      11: return "u_read.ar_valid_q";
+      12: return "u_read.desc_open_q";
+      13: return "u_commit.state_q";
+      14: return "u_stage.read_ptr_q";
+      15: return "u_write.aw_len_q";
+      16: return "flush_q";
+      17: return "u_store_fifo.count_copy_q";
+      18: return "u_commit.index_q";
+      19: return "u_write.u_write_queue.read_ptr_q";
+      20: return "u_read.desc_fill_q";
+      21: return "u_write.aw_kind_q";
+      22: return "u_commit.stopped_q";
+      23: return "u_stage.entries_q";
+      24: return "u_stage.u_prefetch.count_q";
+      25: return "u_write.u_response_queue.write_ptr_q";
+      26: return "u_read.u_queue.read_ptr_q";
+      27: return "store_flush_q";
+      default: return "u_write.w_last_q";
+    endcase
+  endfunction
+
+  task automatic flip_hang_site(int unsigned site);
+    unique case (site)
+      0: u_dma.u_write.aw_loaded_q = ~u_dma.u_write.aw_loaded_q;
+      1: u_dma.u_write.aw_valid_q = ~u_dma.u_write.aw_valid_q;
+      2: u_dma.u_write.w_valid_q = ~u_dma.u_write.w_valid_q;
+      3: u_dma.u_write.w_beat_q[0] = ~u_dma.u_write.w_beat_q[0];
+      4: u_dma.u_write.rec_busy_q = ~u_dma.u_write.rec_busy_q;
+      5: u_dma.u_write.rec_open_q = ~u_dma.u_write.rec_open_q;
+      6: u_dma.u_write.u_write_queue.count_q[0] = ~u_dma.u_write.u_write_queue.count_q[0];
+      7: u_dma.u_write.u_response_queue.count_q[0] = ~u_dma.u_write.u_response_queue.count_q[0];
+      8: u_dma.u_write.store_bursts_q[0] = ~u_dma.u_write.store_bursts_q[0];
+      9: u_dma.u_read.u_queue.count_q[0] = ~u_dma.u_read.u_queue.count_q[0];
+      10: u_dma.u_read.load_bursts_q[0] = ~u_dma.u_read.load_bursts_q[0];
+      11: u_dma.u_read.ar_valid_q = ~u_dma.u_read.ar_valid_q;
+      12: u_dma.u_read.desc_open_q = ~u_dma.u_read.desc_open_q;
+      13: u_dma.u_commit.state_q[0] = ~u_dma.u_commit.state_q[0];
+      14: u_dma.u_stage.read_ptr_q[0] = ~u_dma.u_stage.read_ptr_q[0];
+      15: u_dma.u_write.aw_len_q[0] = ~u_dma.u_write.aw_len_q[0];
+      16: u_dma.flush_q = ~u_dma.flush_q;
+      17: u_dma.u_store_fifo.count_copy_q[0] = ~u_dma.u_store_fifo.count_copy_q[0];
+      18: u_dma.u_commit.index_q[0] = ~u_dma.u_commit.index_q[0];
+      19: u_dma.u_write.u_write_queue.read_ptr_q[0] = ~u_dma.u_write.u_write_queue.read_ptr_q[0];
+      20: u_dma.u_read.desc_fill_q = ~u_dma.u_read.desc_fill_q;
+      21: u_dma.u_write.aw_kind_q = type(u_dma.u_write.aw_kind_q)'(!u_dma.u_write.aw_kind_q);
+      22: u_dma.u_commit.stopped_q = ~u_dma.u_commit.stopped_q;
+      23: u_dma.u_stage.entries_q[0] = ~u_dma.u_stage.entries_q[0];
+      24: u_dma.u_stage.u_prefetch.count_q[0] = ~u_dma.u_stage.u_prefetch.count_q[0];
+      25:
+      u_dma.u_write.u_response_queue.write_ptr_q[0] = ~u_dma.u_write.u_response_queue.write_ptr_q[0];
+      26: u_dma.u_read.u_queue.read_ptr_q[0] = ~u_dma.u_read.u_queue.read_ptr_q[0];
+      27: u_dma.store_flush_q = ~u_dma.store_flush_q;
+      default: u_dma.u_write.w_last_q = ~u_dma.u_write.w_last_q;
+    endcase
+  endtask
+
+  task automatic hang_flip_case(int unsigned site);
+    xfer_status_e    status;
+    int unsigned     guard;
+    int unsigned     delay;
+    int unsigned     dup_before;
+    bit              aborted;
+    longint unsigned desc_address;
+    new_job();
+    set_traffic(70, 6);
+    stage_store(random_address(1'b0), 24, 256, 1, '1, status);
+    desc_beats_seen  = 0;
+    rec_done_seen    = 0;
+    commit_done_seen = 0;
+    dup_before       = err_dup_count;
+    desc_address     = random_address(1'b0) & ~longint'(DescriptorBytes - 1);
+    commit         <= 1'b1;
+    desc_req_addr  <= desc_address;
+    desc_req_valid <= 1'b1;
+    rec_req_addr   <= random_address(1'b0) & ~longint'(RecordBytes - 1);
+    rec_req_data   <= '0;
+    rec_req_valid  <= 1'b1;
+    @(posedge clk);
+    commit <= 1'b0;
+    fork
+      begin
+        while (desc_req_valid) begin
+          if (desc_req_ready) begin
+            desc_req_valid <= 1'b0;
+          end
+          @(posedge clk);
+        end
+      end
+      begin
+        while (rec_req_valid) begin
+          if (rec_req_ready) begin
+            rec_req_valid <= 1'b0;
+          end
+          @(posedge clk);
+        end
+      end
+      begin
+        delay = 2 + random_below(40);
+        repeat (delay) @(posedge clk);
+        @(negedge clk);
+        flip_hang_site(site);
+      end
+    join
+    aborted = 1'b0;
+    guard   = 0;
+    while (!(idle && !commit_busy && !desc_req_valid && !rec_req_valid
+             && (desc_beats_seen == DescriptorBytes / BeatBytes) && (rec_done_seen == 1)
+             && (commit_done_seen == 1)) && (guard < 20000)) begin
+      if ((err_dup_count != dup_before) && !aborted) begin
+        abort <= 1'b1;
+        aborted = 1'b1;
+      end else begin
+        abort <= 1'b0;
+      end
+      @(posedge clk);
+      guard++;
+    end
+    abort <= 1'b0;
+    check(guard < 20000, $sformatf(
+          "flip of %s: DMA idle %0b, commit done %0d, descriptor beats %0d, records %0d",
+          hang_site_name(
+              site
+          ),
+          idle,
+          commit_done_seen,
+          desc_beats_seen,
+          rec_done_seen
+          ));
+    reset_pulse();
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic hang_flip_sweep();
+    $assertoff;
+    protocol_checks  = 1'b0;
+    monitor_progress = 1'b0;
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned site = 0; site < HangSites; site++) begin
+        hang_flip_case(site);
+      end
+    end
+    $asserton;
+    protocol_checks  = 1'b1;
+    monitor_progress = 1'b1;
+    set_traffic(100, 4);
+    store_job(1, 1'b0, "store after the flip sweep");
   endtask
 
   // A flip in the descriptor fetch goes to the ring manager, not the checker
@@ -1900,8 +2095,6 @@ module tb_dma;
   // PROGRESS AND BUS WAIT
   // Checked against the handshakes the memory model sees, while no flip or
   // count restart is under way.
-  bit monitor_progress;
-
   always @(negedge clk) begin
     if (rst_n && monitor_progress && !u_dma.flush_q) begin
       if ((arvalid && arready) || (rvalid && rready) || (awvalid && awready)
@@ -1938,6 +2131,7 @@ module tb_dma;
     aw_window_low      = '0;
     aw_window_high     = '1;
     monitor_progress   = 1'b1;
+    protocol_checks    = 1'b1;
     desc_req_valid     = 1'b0;
     desc_req_addr      = '0;
     rec_req_valid      = 1'b0;
@@ -2034,6 +2228,8 @@ module tb_dma;
     $display("cycle %0d: desc_fault_case()", cycle);
     desc_fault_case();
     monitor_progress = 1'b1;
+    $display("cycle %0d: hang_flip_sweep()", cycle);
+    hang_flip_sweep();
     $display("cycle %0d: throughput_case()", cycle);
     throughput_case();
     $display("cycle %0d: reset_case()", cycle);

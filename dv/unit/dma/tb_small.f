@@ -7,6 +7,7 @@
 ../../../rtl/common/ond_secded_dec.sv
 ../../../rtl/common/ond_ram_1r1w.sv
 ../../../rtl/macros/fakeregfile_128x64.sv
+../../../rtl/dma/ond_dma_queue.sv
 ../../../rtl/dma/ond_dma_burst.sv
 ../../../rtl/dma/ond_dma_unpack.sv
 ../../../rtl/dma/ond_dma_pack.sv
