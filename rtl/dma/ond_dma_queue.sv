@@ -28,13 +28,15 @@ module ond_dma_queue #(
   endfunction
 
   // POINTERS (second copy inverted)
-  logic   [Depth-1:0][Width-1:0] storage_q;
-  ptr_t                          read_ptr_q;
-  ptr_t                          write_ptr_q;
-  count_t                        count_q;
-  ptr_t                          read_ptr_copy_q;
-  ptr_t                          write_ptr_copy_q;
-  count_t                        count_copy_q;
+  // Storage is rounded up to a power of two so that no pointer value reads
+  // past its end.
+  logic   [(1<<PtrWidth)-1:0][Width-1:0] storage_q;
+  ptr_t                                  read_ptr_q;
+  ptr_t                                  write_ptr_q;
+  count_t                                count_q;
+  ptr_t                                  read_ptr_copy_q;
+  ptr_t                                  write_ptr_copy_q;
+  count_t                                count_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -239,8 +239,10 @@ module ond_dma_stage
   // STAGED LIST (two copies, the second inverted)
   logic      [EntryIndexWidth-1:0] entries_q;
   logic      [EntryIndexWidth-1:0] entries_copy_q;
-  xfer_req_t [    MaxCommands-1:0] list_q;
-  xfer_req_t [    MaxCommands-1:0] list_copy_q;
+  // One more entry than MaxCommands, never written, so that every index
+  // reads a reset value.
+  xfer_req_t [      MaxCommands:0] list_q;
+  xfer_req_t [      MaxCommands:0] list_copy_q;
   logic                            list_add;
 
   assign list_add = start_i && (req_i.kind == XferStore)
@@ -265,11 +267,8 @@ module ond_dma_stage
 
   assign entries_o      = entries_q;
   assign entries_copy_o = ~entries_copy_q;
-  logic [2:0] entry_index;
-
-  assign entry_index  = (entry_index_i < 3'(MaxCommands)) ? entry_index_i : 3'(MaxCommands - 1);
-  assign entry_o      = list_q[entry_index];
-  assign entry_copy_o = ~list_copy_q[entry_index];
+  assign entry_o        = list_q[entry_index_i];
+  assign entry_copy_o   = ~list_copy_q[entry_index_i];
 
   // STAGING READ
   // Reads run ahead of the W channel into a short queue, enough to cover the

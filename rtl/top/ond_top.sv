@@ -252,7 +252,9 @@ module ond_top
   logic         [             2:0] dma_commit_command;
   logic                            dma_progress;
   logic                            dma_bus_wait;
-  logic                            dma_desc_fault;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            dma_desc_fault;  // the ring manager has no port for it yet
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ond_dma u_dma (
       .clk_i           (clk_i),
