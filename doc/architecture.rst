@@ -37,7 +37,7 @@ Units
 unit                   directory           contents
 =====================  ==================  =========================================
 register file, rings   rtl/regs            AXI4-Lite registers, four rings, prefetch, records, interrupt
-DMA                    rtl/dma             AXI4 manager, packing, duplicated address and pack paths
+DMA                    rtl/dma             AXI4 manager, packing, store staging and commit, checked copies
 scratchpad             rtl/scratchpad      slot banks, bank map, bit reversal, SECDED, scrub
 twiddle store          rtl/twiddle         two parameter sets, 2.5n table in B banks, constants
 butterfly array        rtl/butterfly       B lanes, Montgomery multiplier, residue prediction
@@ -129,6 +129,103 @@ segment and must land on the negation of its own first value (psi^n = -1,
 omega^(n/2) = -1, psi^-n = -1), so a wrong root or a fault in any step is
 caught. A set at n = 1024 takes about 3,400 cycles. The set stays invalid
 from the start of PARAM until every check has passed.
+
+DMA
+---
+
+The DMA is the block's only AXI4 manager. Loads and descriptor fetches use
+the read channels, and the commit of a job's STOREs and the completion
+records use the write channels. Bursts are INCR, up to 16 beats, and never
+cross 4 KB. Two burst generators, the second held inverted, produce every
+address and length. A generator takes the step into the next 4 KB page one
+cycle after the burst that ends the page, from a registered carry, so the
+page number increment never sits on the path of a burst address.
+
+Loads are unpacked in two copies and each group is checked against p and
+against the other copy before it enters the load stream. The AR registers
+are compared with their copies at the handshake.
+
+A STORE does not write memory. Its groups leave the store queue with their
+residues checked, are packed in two copies compared beat by beat, and each
+beat is written with its strobes and SECDED check bits into the staging RAM,
+one beat a cycle. Staging holds StagingBeats words behind ond_ram_1r1w
+(fakeregfile_128x64 macros in both builds). The DMA keeps a list of the
+job's staged STOREs (address, width, count, command) in two copies. A STORE
+is done once its last beat is in staging. It reports XferMismatch after a
+residue error, poison, a pack copy mismatch or a beat that would not fit in
+staging, and a commit of such a job sends nothing.
+
+The commit walks the list in staging order:
+
+- For each STORE the two burst generators start from the two copies of the
+  list entry, so every burst address comes from two independent paths.
+- W beats are read from staging three words ahead of the W register. This
+  hides the RAM's read latency, and a stream with WREADY high moves a beat
+  every cycle.
+- Up to four writes are outstanding, and one response slot is always kept
+  for a completion record, which never waits for the commit's responses.
+- The W channel follows the order of accepted AWs, so a record is written
+  between two bursts of the commit and never inside one.
+
+We check the last registers before the port:
+
+- The AW address and length registers drive ``m_axi_awaddr`` and
+  ``m_axi_awlen`` directly. They are loaded one cycle before AWVALID may
+  rise and compared with their inverted copies in that cycle and in every
+  cycle that AWVALID is high.
+- The W register holds data, strobes and WLAST with the check bits of one
+  SECDED code over all three. A beat's staging check bits are checked as it
+  leaves staging, where a single error is corrected, and the beat is encoded
+  again with its WLAST. The W register is checked in every cycle that WVALID
+  is high, and a register that fails has its strobes cut at the port in the
+  same cycle.
+
+Faults on the wires after these registers are not covered.
+
+=====================================  ==========================  ==================================
+check                                  when                        on a failure
+=====================================  ==========================  ==================================
+residue of a store group               group leaves the queue      STORE XferMismatch, err_dup
+pack copies                            every staged beat           STORE XferMismatch, err_dup
+AW register copies                     before and during AWVALID   AW dropped if not yet valid
+W register check bits                  every cycle of WVALID       strobes cut
+staging double error                   beat leaves staging         beat sent without strobes
+list, generator and state copies       every cycle of the commit   commit detection
+staging pointers                       every cycle of the commit   commit detection
+AR register copies                     AR handshake                load XferMismatch, or descriptor
+                                                                   fault during a fetch
+queue pointers and counts, bus flags   every cycle                 count restart
+=====================================  ==========================  ==================================
+
+Every failure during the commit is a commit detection. It raises
+``err_dup`` once, and the commit then reports XferMismatch unless a write
+error or an abort came first. A detection during a descriptor fetch goes to
+the ring manager as ``desc_fault`` with the last beat instead, and the
+descriptor is fetched again.
+
+After a detection, an abort or a write error in the commit, no further AW is
+issued and an AW that is loaded but not yet valid is dropped. Every beat
+still owed to an accepted AW goes out with all strobes low, so each burst
+gets exactly AWLEN + 1 beats. The commit reports the first of these events,
+and PARTIAL if a beat with strobes had been sent or a write error came back.
+An abort before the commit discards staging, so memory stays as it was.
+
+Every queue of the DMA is an ``ond_dma_queue``, which holds its pointers and
+count twice, and the AW, W, record and descriptor flags have inverted
+copies. When a pair disagrees the DMA raises ``err_dup``, takes and drops
+every R beat and B response, sends owed W beats without strobes and issues
+nothing new. After 32 cycles without a beat, a response or a handshake the
+queues, counts and flags restart from zero. A descriptor fetch that both
+copies of its flag hold open is completed with zero beats and
+``desc_fault``, and a record that both copies hold open is reported with
+SLVERR. A VALID still held at that point is dropped, against the AXI rule,
+because the subordinate has shown that it will not take it. No single flip
+of a DMA register can leave the DMA waiting, and the unit test checks this
+for 29 registers.
+
+``progress_o`` is high in a cycle with any AXI handshake or a staging write.
+``bus_wait_o`` is high while an AXI VALID output waits for its READY or
+while read data or a write response is owed.
 
 Fault checker
 -------------
