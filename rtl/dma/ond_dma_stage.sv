@@ -54,6 +54,7 @@ module ond_dma_stage
   typedef logic [StagingAddrWidth-1:0] stage_addr_t;
 
   // GROUP STAGE
+  logic         write_valid_q;
   logic         group_valid_q;
   group_count_t groups_total_q;
   group_count_t groups_loaded_q;
@@ -69,7 +70,8 @@ module ond_dma_stage
       && ((pack_fill < fill_t'(AxiDataWidth)) || beat_emit);
   assign group_take_o = running_i && group_valid_i && (!group_valid_q || group_push)
       && (groups_loaded_q != groups_total_q);
-  assign complete_o = (groups_pushed_q == groups_total_q) && (pack_fill == '0) && !group_valid_q;
+  assign complete_o = (groups_pushed_q == groups_total_q) && (pack_fill == '0) && !group_valid_q
+      && !write_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,26 +164,44 @@ module ond_dma_stage
       || (pack_beats != pack_beats_copy);
 
   // STAGING WRITE
-  // The write pointer is kept in two copies, the second inverted.
-  stage_addr_t                 write_ptr_q;
-  stage_addr_t                 write_ptr_copy_q;
-  logic                        write_full;
-  logic                        write_ptr_mismatch;
-  logic        [CodeWidth-1:0] write_code;
-  logic                        store_bad_q;
-  logic                        staged_bad_q;
-  logic                        beat_bad;
+  // Each packed beat is registered before it is encoded and written, to keep
+  // the pack logic and the encoder out of one cycle. The write pointer is
+  // kept in two copies, the second inverted.
+  logic        [AxiDataWidth-1:0] write_data_q;
+  logic        [AxiStrbWidth-1:0] write_strb_q;
+  stage_addr_t                    write_ptr_q;
+  stage_addr_t                    write_ptr_copy_q;
+  logic                           write_full;
+  logic                           write_ptr_mismatch;
+  logic        [   CodeWidth-1:0] write_code;
+  logic                           store_bad_q;
+  logic                           staged_bad_q;
+  logic                           beat_bad;
 
   assign write_full = (write_ptr_q >= stage_addr_t'(StagingBeats));
   assign write_ptr_mismatch = (write_ptr_q != ~write_ptr_copy_q);
-  assign write_o = beat_emit && !write_full;
-  assign beat_bad = beat_emit
-      && (pack_mismatch || pack_poison || pack_poison_copy || write_full || write_ptr_mismatch);
+  assign write_o = write_valid_q && !write_full;
+  assign beat_bad = (beat_emit && (pack_mismatch || pack_poison || pack_poison_copy))
+      || (write_valid_q && (write_full || write_ptr_mismatch));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_data_q  <= '0;
+      write_strb_q  <= '0;
+    end else begin
+      write_valid_q <= beat_emit;
+      if (beat_emit) begin
+        write_data_q <= pack_data;
+        write_strb_q <= pack_strb;
+      end
+    end
+  end
 
   ond_secded_enc #(
       .DataWidth(WordWidth)
   ) u_write_enc (
-      .data_i({pack_strb, pack_data}),
+      .data_i({write_strb_q, write_data_q}),
       .code_o(write_code)
   );
 
