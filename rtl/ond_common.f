@@ -25,6 +25,8 @@ sequencer/ond_seq_recover.sv
 sequencer/ond_seq_pipe.sv
 sequencer/ond_seq_checker.sv
 sequencer/ond_seq_account.sv
+sequencer/ond_seq_ranges.sv
+sequencer/ond_seq_watchdog.sv
 sequencer/ond_seq_ctrl.sv
 sequencer/ond_seq.sv
 checker/ond_chk_horner.sv

@@ -18,7 +18,6 @@ module ond_seq
     output xfer_req_t xfer_req_o,
     input logic xfer_done_i,
     input xfer_status_e xfer_status_i,
-    input logic xfer_partial_i,
     input logic ld_valid_i,
     output logic ld_ready_o,
     input raw_t [NumLanes-1:0] ld_data_i,
@@ -27,6 +26,16 @@ module ond_seq
     input logic st_credit_i,
     output logic dma_abort_o,
     input logic dma_idle_i,
+    // staging, commit and bus activity
+    output logic stage_clear_o,
+    output logic commit_o,
+    input logic commit_busy_i,
+    input logic commit_done_i,
+    input xfer_status_e commit_status_i,
+    input logic commit_partial_i,
+    input logic [2:0] commit_command_i,
+    input logic dma_progress_i,
+    input logic dma_bus_wait_i,
     // scratchpad
     output sp_req_t sp_rd_x_o,
     output sp_req_t sp_rd_y_o,
@@ -95,6 +104,11 @@ module ond_seq
     input logic chk_abort_i,
     input detector_e chk_detector_i,
     output logic chk_clear_o,
+    input logic chk_step_i,  // checker table read
+    input logic entropy_wait_i,
+    output logic job_active_o,
+    // progress watchdog
+    input logic [15:0] progress_limit_i,
     // own detectors
     output logic err_parity_o,
     output logic err_counter_o
@@ -125,6 +139,8 @@ module ond_seq
   logic   param_ld_ready;
   logic   st_room;
   logic   pipe_mismatch;
+  logic   watch;
+  logic   err_progress;
 
   assign issue_fire = issue.valid && !agen_hold;
   assign ld_ready_o = (issue_fire && load_pass) || param_ld_ready;
@@ -143,12 +159,21 @@ module ond_seq
       .xfer_req_o         (xfer_req_o),
       .xfer_done_i        (xfer_done_i),
       .xfer_status_i      (xfer_status_i),
-      .xfer_partial_i     (xfer_partial_i),
       .ld_valid_i         (ld_valid_i),
       .param_ld_ready_o   (param_ld_ready),
       .ld_data_i          (ld_data_i),
       .dma_abort_o        (dma_abort_o),
       .dma_idle_i         (dma_idle_i),
+      .stage_clear_o      (stage_clear_o),
+      .commit_o           (commit_o),
+      .commit_busy_i      (commit_busy_i),
+      .commit_done_i      (commit_done_i),
+      .commit_status_i    (commit_status_i),
+      .commit_partial_i   (commit_partial_i),
+      .commit_command_i   (commit_command_i),
+      .job_active_o       (job_active_o),
+      .watch_o            (watch),
+      .err_progress_i     (err_progress),
       .sp_block_writes_o  (sp_block_writes_o),
       .sp_scrub_valid_o   (sp_scrub_valid_o),
       .sp_scrub_slots_o   (sp_scrub_slots_o),
@@ -197,6 +222,9 @@ module ond_seq
   );
 
   // ADDRESS GENERATORS
+  logic [2:0] agen_steer;
+  logic [2:0] agen_check_steer;
+
   ond_seq_agen u_agen (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -208,7 +236,8 @@ module ond_seq
       .hold_i    (agen_hold),
       .ld_valid_i(ld_valid_i),
       .st_room_i (st_room),
-      .issue_o   (issue)
+      .issue_o   (issue),
+      .steer_o   (agen_steer)
   );
 
   ond_seq_agen u_agen_check (
@@ -222,10 +251,13 @@ module ond_seq
       .hold_i    (agen_hold),
       .ld_valid_i(ld_valid_i),
       .st_room_i (st_room),
-      .issue_o   (issue_check)
+      .issue_o   (issue_check),
+      .steer_o   (agen_check_steer)
   );
 
-  // Counter state of the two copies
+  // Counter state of the two copies. The tap enables and the domain of the
+  // check copy steer nothing, so they are compared here to keep a flip of
+  // them visible.
   logic err_counter_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,7 +265,7 @@ module ond_seq
       err_counter_q <= 1'b0;
     end else begin
       err_counter_q <= (agen_ready != agen_check_ready) || (agen_busy != agen_check_busy)
-          || pipe_mismatch;
+          || (agen_steer != agen_check_steer) || pipe_mismatch;
     end
   end
 
@@ -289,6 +321,26 @@ module ond_seq
       .st_valid_o          (st_valid_o),
       .st_poison_o         (st_poison_o),
       .st_credit_i         (st_credit_i)
+  );
+
+  // PROGRESS WATCHDOG
+  // Progress is a lane issue, a scratchpad write, a checker step or a DMA
+  // handshake. The generator's lane issues count for a PARAM job.
+  logic progress;
+
+  assign progress = issue_fire || sp_wr0_o.valid || sp_wr1_o.valid || dma_progress_i
+      || (chk_cmd_valid_o && chk_cmd_ready_i) || (chk_tap_rd_o.kind != TapNone)
+      || (chk_tap_wr_o.kind != TapNone) || chk_step_i || (pg_busy_i && pg_lane_ctrl_i.valid);
+
+  ond_seq_watchdog u_watchdog (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .accept_i  (job_valid_i && job_ready_o),
+      .count_en_i(watch),
+      .progress_i(progress),
+      .pause_i   (dma_bus_wait_i || entropy_wait_i),
+      .limit_i   (progress_limit_i),
+      .fire_o    (err_progress)
   );
 
   // ASSERTIONS

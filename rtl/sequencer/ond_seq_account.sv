@@ -27,10 +27,16 @@ module ond_seq_account
     input  logic                           tag_check_i,         // plan of the next command
     input  error_e                         tag_error_i,
     input  logic         [            2:0] prep_index_i,
+    input  logic                           scan_fail_i,
+    input  logic         [            2:0] scan_index_i,
+    input  logic                           commit_done_i,
+    input  xfer_status_e                   commit_status_i,
+    input  logic                           commit_partial_i,
+    input  logic         [            2:0] commit_command_i,
+    input  logic                           committed_i,
+    input  logic                           err_progress_i,
     output logic                           err_event_o,
-    // store outcome
-    input  logic                           store_partial_i,
-    input  logic                           store_started_i,
+    output logic                           stop_o,              // err_event_o less tag errors
     // slots, sets and ECC reports
     input  logic         [            7:0] dst_mask_i,
     input  logic         [    NumSets-1:0] param_sets_i,
@@ -53,32 +59,46 @@ module ond_seq_account
   `include "ond_assert.svh"
 
   // ERRORS
+  function automatic error_e status_error(xfer_status_e status);
+    unique case (status)
+      XferSlvErr:   return ErrSlvErr;
+      XferDecErr:   return ErrDecErr;
+      XferRange:    return ErrOperand;
+      XferMismatch: return ErrFault;
+      XferAborted:  return ErrFault;
+      default:      return ErrNone;
+    endcase
+  endfunction
+
   error_e    xfer_error;
+  error_e    commit_error;
   error_e    event_error;
   detector_e event_detector;
   logic [2:0] event_index;
 
-  always_comb begin
-    unique case (xfer_status_i)
-      XferSlvErr:   xfer_error = ErrSlvErr;
-      XferDecErr:   xfer_error = ErrDecErr;
-      XferRange:    xfer_error = ErrOperand;
-      XferMismatch: xfer_error = ErrFault;
-      default:      xfer_error = ErrNone;
-    endcase
-    if (!(xfer_done_i && xfer_pending_i)) begin
-      xfer_error = ErrNone;
-    end
+  assign xfer_error   = (xfer_done_i && xfer_pending_i) ? status_error(xfer_status_i) : ErrNone;
+  assign commit_error = commit_done_i ? status_error(commit_status_i) : ErrNone;
 
+  always_comb begin
     event_error    = ErrNone;
     event_detector = DetNone;
     event_index    = exec_index_i;
     if (check_stage_i) begin
       event_error = check_error_i;
       event_index = check_index_i;
+    end else if (scan_fail_i) begin
+      event_error = ErrDescriptor;
+      event_index = scan_index_i;
     end else if (chk_abort_i) begin
       event_error    = ErrFault;
       event_detector = chk_detector_i;
+    end else if (commit_error != ErrNone) begin
+      event_error    = commit_error;
+      event_detector = (commit_error == ErrFault) ? DetDma : DetNone;
+      event_index    = commit_command_i;
+    end else if (err_progress_i) begin
+      event_error    = ErrFault;
+      event_detector = DetProgress;
     end else if (xfer_error != ErrNone) begin
       event_error    = xfer_error;
       event_detector = (xfer_error == ErrFault) ? DetDma : DetNone;
@@ -97,6 +117,22 @@ module ond_seq_account
   end
 
   assign err_event_o = (event_error != ErrNone) && error_window_i;
+
+  always_comb begin
+    if (check_stage_i) begin
+      stop_o = (check_error_i != ErrNone);
+    end else begin
+      stop_o = scan_fail_i || chk_abort_i || (commit_error != ErrNone) || err_progress_i
+          || (xfer_error != ErrNone) || err_parity_i || param_fail_i;
+    end
+    stop_o = stop_o && error_window_i;
+  end
+
+  // A commit that ends cleanly in the cycle of a detection has written
+  // every byte, so the record of that job is PARTIAL as well
+  logic commit_written;
+
+  assign commit_written = commit_done_i && (commit_partial_i || (commit_status_i == XferOk));
 
   // RECOVERY
   ond_seq_recover u_recover (
@@ -125,8 +161,8 @@ module ond_seq_account
       .tw_ecc_sets_i     (tw_ecc_sets_i),
       .sp_ecc_corrected_i(sp_ecc_corrected_i),
       .tw_ecc_corrected_i(tw_ecc_corrected_i),
-      .store_partial_i   (store_partial_i),
-      .store_started_i   (store_started_i),
+      .commit_partial_i  (commit_written),
+      .committed_i       (committed_i),
       .error_event_i     (err_event_o),
       .event_error_i     (event_error),
       .event_detector_i  (event_detector),

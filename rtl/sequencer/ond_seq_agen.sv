@@ -3,17 +3,18 @@ module ond_seq_agen
   import ond_pkg::*;
   import ond_seq_pkg::*;
 (
-    input  logic   clk_i,
-    input  logic   rst_ni,
-    input  logic   abort_i,
-    input  logic   start_i,
-    input  pass_t  pass_i,
-    output logic   ready_o,
-    output logic   busy_o,
-    input  logic   hold_i,
-    input  logic   ld_valid_i,
-    input  logic   st_room_i,
-    output issue_t issue_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         abort_i,
+    input  logic         start_i,
+    input  pass_t        pass_i,
+    output logic         ready_o,
+    output logic         busy_o,
+    input  logic         hold_i,
+    input  logic         ld_valid_i,
+    input  logic         st_room_i,
+    output issue_t       issue_o,
+    output logic   [2:0] steer_o      // tap enables and domain of the pass
 );
 
   `include "ond_assert.svh"
@@ -331,7 +332,7 @@ module ond_seq_agen
   assign layer_tap_rd  = is_layer && first_layer_q && pass_q.tap_rd_en;
   assign layer_tap_wr  = is_layer && is_ntt && (layers_left_q == '0) && pass_q.tap_wr_en;
   assign linear_tap_rd = is_linear && (is_pointwise || is_store) && pass_q.tap_rd_en;
-  assign linear_tap_wr = is_linear && writes_dst && pass_q.tap_wr_en;
+  assign linear_tap_wr = is_linear && (writes_dst || is_store) && pass_q.tap_wr_en;
 
   always_comb begin
     issue_o            = '0;
@@ -382,6 +383,8 @@ module ond_seq_agen
           tap(issue_valid && linear_tap_wr, is_final ? TapNatural : data_tap, at_end, slot_pos, '0);
     end
   end
+
+  assign steer_o = {pass_q.tap_rd_en, pass_q.tap_wr_en, pass_q.domain == DomainNtt};
 
   // ASSERTIONS
   `OND_ASSERT(AgenStartWhenReady, start_i |-> ready_o)

@@ -1,4 +1,4 @@
-// Job and command control: validation, slot tags, checker commands, recovery
+// Job and command control: validation, command launch, slot tags and the commit
 module ond_seq_ctrl
   import ond_pkg::*;
   import ond_seq_pkg::*;
@@ -18,12 +18,23 @@ module ond_seq_ctrl
     output xfer_req_t                      xfer_req_o,
     input  logic                           xfer_done_i,
     input  xfer_status_e                   xfer_status_i,
-    input  logic                           xfer_partial_i,
     input  logic                           ld_valid_i,
     output logic                           param_ld_ready_o,
     input  raw_t         [   NumLanes-1:0] ld_data_i,
     output logic                           dma_abort_o,
     input  logic                           dma_idle_i,
+    // staging and commit
+    output logic                           stage_clear_o,
+    output logic                           commit_o,
+    input  logic                           commit_busy_i,
+    input  logic                           commit_done_i,
+    input  xfer_status_e                   commit_status_i,
+    input  logic                           commit_partial_i,
+    input  logic         [            2:0] commit_command_i,
+    // progress watchdog
+    output logic                           job_active_o,
+    output logic                           watch_o,              // cycles the watchdog counts
+    input  logic                           err_progress_i,
     // scratchpad
     output logic                           sp_block_writes_o,
     output logic                           sp_scrub_valid_o,
@@ -95,7 +106,9 @@ module ond_seq_ctrl
     JobRun     = 4'd4,
     JobFinish  = 4'd5,
     JobRecover = 4'd6,
-    JobResult  = 4'd7
+    JobResult  = 4'd7,
+    JobScan    = 4'd8,
+    JobCommit  = 4'd9
   } job_state_e;
 
   typedef enum logic [2:0] {
@@ -122,6 +135,9 @@ module ond_seq_ctrl
   logic        param_idle;
   logic        param_fail;
   logic        recover_drained;
+  logic        staged_q;  // a STORE of the job is in staging
+  logic        committed_q;
+  logic        commit_wait_q;
 
   assign job_ready_o = (job_state_q == JobIdle) && !sp_scrub_busy_i;
   assign job_accept  = job_valid_i && job_ready_o;
@@ -154,6 +170,11 @@ module ond_seq_ctrl
   order_e             cmd_order;
   logic               cmd_set;
   addr_t              cmd_addr;
+  logic               transfers;
+  logic         [2:0] scan_select;
+  opcode_e            scan_opcode;
+  addr_t              scan_addr;
+  logic         [5:0] scan_width;
 
   ond_seq_job u_job (
       .clk_i          (clk_i),
@@ -184,8 +205,39 @@ module ond_seq_ctrl
       .domain_o       (cmd_domain),
       .order_o        (cmd_order),
       .cmd_set_o      (cmd_set),
-      .addr_o         (cmd_addr)
+      .addr_o         (cmd_addr),
+      .transfers_o    (transfers),
+      .scan_select_i  (scan_select),
+      .scan_opcode_o  (scan_opcode),
+      .scan_addr_o    (scan_addr),
+      .scan_width_o   (scan_width)
   );
+
+  // STAGING RANGES
+  // Only a job with a LOAD or STORE spends the scan cycles, so jobs on
+  // resident slots keep their cycle counts
+  logic scan_done;
+  logic scan_fail;
+  logic [2:0] scan_index;
+  logic scan_pass;
+
+  ond_seq_ranges u_ranges (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .accept_i(job_accept),
+      .active_i(job_state_q == JobScan),
+      .count_i (count_q),
+      .log_n_i (const_q.log_n),
+      .select_o(scan_select),
+      .opcode_i(scan_opcode),
+      .addr_i  (scan_addr),
+      .width_i (scan_width),
+      .done_o  (scan_done),
+      .fail_o  (scan_fail),
+      .index_o (scan_index)
+  );
+
+  assign scan_pass       = (job_state_q == JobScan) && scan_done && !scan_fail;
 
   assign err_parity_o    = err_parity;
   assign job_p_o         = const_q.p;
@@ -256,8 +308,8 @@ module ond_seq_ctrl
     list_groups = '0;
     list_tail   = '0;
     for (int unsigned index = 0; index < MaxChkCmds; index++) begin
-      if ((ChkPtrWidth'(index) < chk_count) && (chk_list[index].op inside {ChkEval, ChkCompareEval}))
-          begin
+      if ((ChkPtrWidth'(index) < chk_count)
+          && (chk_list[index].op inside {ChkEval, ChkCompareEval, ChkStoreEval})) begin
         if ((chk_list[index].port == TapPortRead) && (chk_list[index].halves == 2'b11)) begin
           list_groups = list_groups + 2'd2;
         end else begin
@@ -295,7 +347,6 @@ module ond_seq_ctrl
   logic                        xfer_valid_q;
   xfer_req_t                   xfer_req_q;
   logic                        xfer_pending_q;
-  logic                        xfer_is_store_q;
   logic      [            2:0] xfer_index_q;
   logic      [            2:0] exec_index_q;
   logic                        chk_sent;
@@ -333,7 +384,7 @@ module ond_seq_ctrl
 
   assign is_store     = (prep_op_q == OpStore);
   assign is_param     = (prep_op_q == OpParam);
-  assign xfer_allowed = !is_store || (chk_idle_ok && drain_done);
+  assign xfer_allowed = !is_store || drain_done;
   assign xfer_fire    = xfer_valid_q && xfer_req_ready_i;
   assign last_command = ((prep_index_q + 3'd1) == count_q);
 
@@ -347,8 +398,7 @@ module ond_seq_ctrl
         launch_main = xfer_sent_q;
       end else begin
         launch_main = agen_ready_i && chk_sent && (!need_drain_q || drain_done)
-            && (chk_ptr_q == chk_count_q)
-            && (!is_store || chk_idle_ok) && (!has_xfer_q || xfer_sent_q);
+            && (chk_ptr_q == chk_count_q) && (!has_xfer_q || xfer_sent_q);
       end
     end
   end
@@ -414,7 +464,14 @@ module ond_seq_ctrl
       JobCheck: begin
         if (param_only) begin
           job_state_d = JobRun;
+        end else if (transfers) begin
+          job_state_d = JobScan;
         end else begin
+          job_state_d = JobWaitChk;
+        end
+      end
+      JobScan: begin
+        if (scan_pass) begin
           job_state_d = JobWaitChk;
         end
       end
@@ -430,13 +487,18 @@ module ond_seq_ctrl
       end
       JobFinish: begin
         if (drain_done && (param_job_q || (end_sent && chk_idle_ok))) begin
+          job_state_d = staged_q ? JobCommit : JobResult;
+        end
+      end
+      JobCommit: begin
+        if (commit_done_i && (commit_status_i == XferOk)) begin
           job_state_d = JobResult;
         end
       end
       JobRecover: begin
         // The result may go out while the scrub still runs, because no job is
         // taken until it ends; the record write then overlaps the scrub.
-        if (dma_idle_i && !pg_busy_i && recover_drained) begin
+        if (dma_idle_i && !pg_busy_i && recover_drained && !commit_wait_q) begin
           job_state_d = JobResult;
         end
       end
@@ -456,12 +518,49 @@ module ond_seq_ctrl
     end
   end
 
+  // COMMIT
+  // The staged STOREs are written once every command has finished, every
+  // compare has passed and the checker is idle. A job that staged nothing
+  // gives its result without the commit.
+  assign commit_o      = (job_state_q == JobFinish) && (job_state_d == JobCommit);
+  assign stage_clear_o = job_accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_q      <= 1'b0;
+      committed_q   <= 1'b0;
+      commit_wait_q <= 1'b0;
+    end else begin
+      if (job_accept) begin
+        staged_q    <= 1'b0;
+        committed_q <= 1'b0;
+      end else begin
+        if (xfer_fire && is_store) begin
+          staged_q <= 1'b1;
+        end
+        if (commit_o) begin
+          committed_q <= 1'b1;
+        end
+      end
+      if (commit_o) begin
+        commit_wait_q <= 1'b1;
+      end else if (commit_done_i) begin
+        commit_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign job_active_o = job_active && (job_state_q != JobResult);
+  assign watch_o = job_state_q inside {JobLoad, JobCheck, JobScan, JobWaitChk, JobRun, JobFinish,
+                                       JobCommit};
+
   // PREPARATION STATE MACHINE
   always_comb begin
     prep_state_d = prep_state_q;
     unique case (prep_state_q)
       PrepIdle: begin
-        if ((job_state_q == JobCheck) && (check_error == ErrNone)) begin
+        if (((job_state_q == JobCheck) && (check_error == ErrNone) && (param_only || !transfers))
+            || scan_pass) begin
           prep_state_d = PrepCheck;
         end
       end
@@ -662,11 +761,10 @@ module ond_seq_ctrl
   // TRANSFERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      xfer_valid_q    <= 1'b0;
-      xfer_req_q      <= '0;
-      xfer_pending_q  <= 1'b0;
-      xfer_is_store_q <= 1'b0;
-      xfer_index_q    <= '0;
+      xfer_valid_q   <= 1'b0;
+      xfer_req_q     <= '0;
+      xfer_pending_q <= 1'b0;
+      xfer_index_q   <= '0;
     end else begin
       if (err_event || recovering) begin
         xfer_valid_q <= 1'b0;
@@ -680,9 +778,8 @@ module ond_seq_ctrl
       end
 
       if (xfer_fire && !err_event && !recovering) begin
-        xfer_pending_q  <= 1'b1;
-        xfer_is_store_q <= (xfer_req_q.kind == XferStore);
-        xfer_index_q    <= prep_index_q;
+        xfer_pending_q <= 1'b1;
+        xfer_index_q   <= prep_index_q;
       end else if (xfer_done_i || (job_state_q == JobResult)) begin
         xfer_pending_q <= 1'b0;
       end
@@ -715,9 +812,15 @@ module ond_seq_ctrl
   );
 
   // ERRORS, RECOVERY AND ACCOUNTING
-  logic                     flush;
-  slot_mask_t               ecc_slots;
-  logic       [NumSets-1:0] ecc_sets;
+  job_result_t               job_result;
+  logic                      stop_event;
+  logic                      flush;
+  slot_mask_t                ecc_slots;
+  logic        [NumSets-1:0] ecc_sets;
+  logic                      error_window;
+
+  assign error_window = job_state_q inside {JobCheck, JobScan, JobWaitChk, JobRun, JobFinish,
+                                            JobCommit};
 
   ond_seq_account u_account (
       .clk_i             (clk_i),
@@ -725,7 +828,7 @@ module ond_seq_ctrl
       .accept_i          (job_accept),
       .active_i          (job_active),
       .check_stage_i     (job_state_q == JobCheck),
-      .error_window_i    (job_state_q inside {JobCheck, JobWaitChk, JobRun, JobFinish}),
+      .error_window_i    (error_window),
       .recovering_i      (recovering),
       .result_i          (job_state_q == JobResult),
       .finish_i          (finish),
@@ -744,8 +847,15 @@ module ond_seq_ctrl
       .tag_error_i       (tag_error),
       .prep_index_i      (prep_index_q),
       .err_event_o       (err_event),
-      .store_partial_i   (xfer_done_i && xfer_is_store_q && xfer_partial_i),
-      .store_started_i   (xfer_req_valid_o && xfer_req_ready_i && (xfer_req_o.kind == XferStore)),
+      .stop_o            (stop_event),
+      .scan_fail_i       ((job_state_q == JobScan) && scan_done && scan_fail),
+      .scan_index_i      (scan_index),
+      .commit_done_i     (commit_done_i && commit_wait_q),
+      .commit_status_i   (commit_status_i),
+      .commit_partial_i  (commit_partial_i),
+      .commit_command_i  (commit_command_i),
+      .committed_i       (committed_q),
+      .err_progress_i    (err_progress_i),
       .dst_mask_i        (dst_mask_q),
       .param_sets_i      (param_sets_q),
       .sp_ecc_slots_i    (sp_ecc_slots_i),
@@ -754,7 +864,7 @@ module ond_seq_ctrl
       .tw_ecc_corrected_i(tw_ecc_corrected_i),
       .ecc_slots_o       (ecc_slots),
       .ecc_sets_o        (ecc_sets),
-      .result_o          (result_o),
+      .result_o          (job_result),
       .sp_scrub_valid_o  (sp_scrub_valid_o),
       .sp_scrub_slots_o  (sp_scrub_slots_o),
       .flush_o           (flush),
@@ -765,10 +875,32 @@ module ond_seq_ctrl
 
   assign agen_flush_o   = flush;
   assign pg_abort_o     = flush;
-  assign agen_hold_o    = recovering || err_event;
+  // A slot tag error of the next command only needs the hold from the next
+  // cycle, so it is kept off this path
+  assign agen_hold_o    = recovering || stop_event;
   assign store_enable_o = !sp_block_writes_o;
-  assign credit_reset_o = finish && recovering;
-  assign result_valid_o = finish;
+  assign credit_reset_o = (finish && recovering) || job_accept;
+
+  // RESULT REGISTER
+  // The result leaves one cycle after the decision, from flops, so that
+  // the register file's counters do not see the decision logic.
+  job_result_t result_q;
+  logic        result_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      result_q       <= '0;
+    end else begin
+      result_valid_q <= finish;
+      if (finish) begin
+        result_q <= job_result;
+      end
+    end
+  end
+
+  assign result_valid_o = result_valid_q;
+  assign result_o       = result_q;
 
   // SLOT TAGS
   ond_seq_tags u_tags (
@@ -808,8 +940,14 @@ module ond_seq_ctrl
       (xfer_req_o)))
   `OND_ASSERT(CtrlVerifyAlone, launch_verify |-> (chk_ptr_q == ChkPtrWidth'(1)))
   `OND_ASSERT(CtrlMainAfterList, launch_main && !is_param |-> (chk_ptr_q == chk_count_q))
-  `OND_ASSERT(CtrlSuccessNoAbort, (result_valid_o && (result_o.error == ErrNone)) |-> !chk_abort_i)
+  `OND_ASSERT(CtrlSuccessNoAbort, (finish && !recovering) |-> !chk_abort_i)
   `OND_ASSERT(CtrlPrepIndexInRange, (prep_state_q != PrepIdle) |-> (prep_index_q < count_q))
+  `OND_ASSERT(CtrlCommitWhenClean,
+              commit_o |-> chk_idle_ok && drain_done && exec_idle && end_sent && !err_event)
+  `OND_ASSERT(CtrlCommitOnce, commit_o |-> !committed_q && !commit_wait_q)
+  `OND_ASSERT(CtrlResultAfterCommit, (finish && staged_q && !recovering) |-> commit_done_i)
+  `OND_ASSERT(CtrlNoRetryAfterCommit, (result_valid_o && committed_q) |-> !result_o.retry_allowed)
+  `OND_ASSERT(CtrlCommitBusyInJob, commit_busy_i |-> commit_wait_q)
   `OND_ASSERT_KNOWN(CtrlResultKnown, result_valid_o, result_o)
   `OND_ASSERT_KNOWN(CtrlStateKnown, 1'b1, job_state_q)
   `OND_ASSERT_KNOWN(CtrlXferKnown, xfer_req_valid_o, xfer_req_o)

@@ -36,7 +36,13 @@ module ond_seq_job
     output domain_e                    domain_o,
     output order_e                     order_o,
     output logic                       cmd_set_o,
-    output addr_t                      addr_o
+    output addr_t                      addr_o,
+    // command under the range scan
+    output logic                       transfers_o,      // a LOAD or STORE in the job
+    input  logic         [        2:0] scan_select_i,
+    output opcode_e                    scan_opcode_o,
+    output addr_t                      scan_addr_o,
+    output logic         [        5:0] scan_width_o
 );
 
   `include "ond_assert.svh"
@@ -101,17 +107,30 @@ module ond_seq_job
     end
   end
 
-  assign count_o   = count_q;
-  assign set_o     = set_q;
-  assign opcode_o  = cmd_q[select_i].opcode;
-  assign dst_o     = cmd_q[select_i].dst;
-  assign src_a_o   = cmd_q[select_i].src_a;
-  assign src_b_o   = cmd_q[select_i].src_b;
-  assign width_o   = cmd_q[select_i].width;
-  assign domain_o  = cmd_q[select_i].domain;
-  assign order_o   = cmd_q[select_i].order;
-  assign cmd_set_o = cmd_q[select_i].set;
-  assign addr_o    = cmd_q[select_i].addr;
+  assign count_o       = count_q;
+  assign set_o         = set_q;
+  assign opcode_o      = cmd_q[select_i].opcode;
+  assign dst_o         = cmd_q[select_i].dst;
+  assign src_a_o       = cmd_q[select_i].src_a;
+  assign src_b_o       = cmd_q[select_i].src_b;
+  assign width_o       = cmd_q[select_i].width;
+  assign domain_o      = cmd_q[select_i].domain;
+  assign order_o       = cmd_q[select_i].order;
+  assign cmd_set_o     = cmd_q[select_i].set;
+  assign addr_o        = cmd_q[select_i].addr;
+
+  assign scan_opcode_o = cmd_q[scan_select_i].opcode;
+  assign scan_addr_o   = cmd_q[scan_select_i].addr;
+  assign scan_width_o  = cmd_q[scan_select_i].width;
+
+  always_comb begin
+    transfers_o = 1'b0;
+    for (int unsigned index = 0; index < MaxCommands; index++) begin
+      if ((32'(index) < 32'(count_q)) && (cmd_q[index].opcode inside {OpLoad, OpStore})) begin
+        transfers_o = 1'b1;
+      end
+    end
+  end
 
   // PARITY
   // Every held word is checked in every cycle of the job

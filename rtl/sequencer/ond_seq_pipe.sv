@@ -146,6 +146,7 @@ module ond_seq_pipe
   // Copy mismatch on the fields that are not compared downstream
   logic lane_store_mismatch;
   logic store_mismatch;
+  logic credit_mismatch;
   logic mismatch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,7 +156,7 @@ module ond_seq_pipe
       mismatch_q <= (fire != fire_check)
           || (fire && ((issue_i.last != issue_check_i.last)
           || (issue_i.to_store != issue_check_i.to_store)))
-          || lane_store_mismatch || store_mismatch;
+          || lane_store_mismatch || store_mismatch || credit_mismatch;
     end
   end
 
@@ -362,21 +363,46 @@ module ond_seq_pipe
   end
 
   // STORE CREDITS
+  // The count is kept twice, the check copy inverted, and a difference is
+  // reported once: the check copy then takes the primary value, so a flip
+  // between jobs is not reported again in the next job. Both are reset at
+  // every job start and after recovery.
   logic [CreditWidth-1:0] credit_q;
+  logic [CreditWidth-1:0] credit_check_n_q;
+  logic [CreditWidth-1:0] credit_next;
   logic                   store_issue;
+  logic                   store_issue_check;
 
-  assign store_issue = fire && issue_i.to_store && !verify_pass_i;
-  assign st_room_o   = (credit_q != '0) || verify_pass_i;
+  assign store_issue       = fire && issue_i.to_store && !verify_pass_i;
+  assign store_issue_check = fire_check && issue_check_i.to_store && !verify_pass_i;
+  assign st_room_o         = (credit_q != '0) || verify_pass_i;
+  assign credit_mismatch   = (credit_q != ~credit_check_n_q) && !credit_reset_i;
+
+  always_comb begin
+    credit_next = credit_q;
+    if (store_issue && !st_credit_i) begin
+      credit_next = credit_q - CreditWidth'(1);
+    end else if (st_credit_i && !store_issue) begin
+      credit_next = credit_q + CreditWidth'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= CreditWidth'(StoreFifoDepth);
+      credit_q         <= CreditWidth'(StoreFifoDepth);
+      credit_check_n_q <= ~CreditWidth'(StoreFifoDepth);
     end else if (credit_reset_i) begin
-      credit_q <= CreditWidth'(StoreFifoDepth);
-    end else if (store_issue && !st_credit_i) begin
-      credit_q <= credit_q - CreditWidth'(1);
-    end else if (st_credit_i && !store_issue) begin
-      credit_q <= credit_q + CreditWidth'(1);
+      credit_q         <= CreditWidth'(StoreFifoDepth);
+      credit_check_n_q <= ~CreditWidth'(StoreFifoDepth);
+    end else begin
+      credit_q <= credit_next;
+      if (credit_mismatch) begin
+        credit_check_n_q <= ~credit_next;
+      end else if (store_issue_check && !st_credit_i) begin
+        credit_check_n_q <= ~(~credit_check_n_q - CreditWidth'(1));
+      end else if (st_credit_i && !store_issue_check) begin
+        credit_check_n_q <= ~(~credit_check_n_q + CreditWidth'(1));
+      end
     end
   end
 

@@ -180,11 +180,28 @@ module ond_seq_plan
         dst_domain = domain_i;
       end
       OpStore: begin
+        // The converted stream on lane outputs 0 is compared with the
+        // source's shadow, which an unknown source gets from the reads
         main_pass.kind      = PassStore;
         main_pass.domain    = domain_i;
         main_pass.reverse   = (domain_i == DomainNtt) && (order_i == OrderNatural);
-        main_pass.tap_wr_en = 1'b0;
+        main_pass.tap_rd_en = !known_a;
         writes_slot         = 1'b0;
+        if (!known_a) begin
+          chk_list[chk_count] = make_chk((domain_i == DomainNtt) ? ChkCapture : ChkEval,
+                                         TapPortRead, 2'b01, '0, src_a_i, '0);
+          chk_count = chk_count + 3'd1;
+        end
+        chk_list[chk_count] = make_chk(
+          (domain_i == DomainNtt) ? ChkStoreCapture : ChkStoreEval,
+          TapPortWrite,
+          2'b01,
+          '0,
+          src_a_i,
+          '0
+        );
+        chk_count = chk_count + 3'd1;
+        known_next[src_a_i] = 1'b1;
       end
       OpNtt: begin
         main_pass.kind      = PassNtt;
@@ -303,6 +320,9 @@ module ond_seq_plan
               (enable_i && needs_verify) |-> (opcode_i inside {OpPmac, OpAdd, OpSub}))
   `OND_ASSERT(PlanVerifyFirst, (enable_i && needs_verify) |-> verify_first)
   `OND_ASSERT(PlanStoreWritesNothing, (enable_i && (opcode_i == OpStore)) |-> !writes_slot)
+  `OND_ASSERT(
+      PlanStoreCompared,
+      (enable_i && (opcode_i == OpStore)) |-> (chk_list[chk_count-3'd1].op inside {ChkStoreEval, ChkStoreCapture}))
   `OND_ASSERT_KNOWN(PlanErrorKnown, enable_i, tag_error)
   `OND_ASSERT_KNOWN(PlanPassKnown, enable_i, main_pass)
 

@@ -6,13 +6,13 @@ module ond_seq_result
     input  logic                          rst_ni,
     input  logic                          accept_i,
     input  logic                          active_i,
-    // ECC reports and store outcome
+    // ECC reports and commit outcome
     input  logic        [            7:0] sp_ecc_slots_i,
     input  logic        [    NumSets-1:0] tw_ecc_sets_i,
     input  logic        [LogNumLanes+2:0] sp_ecc_corrected_i,
     input  logic        [LogNumLanes+1:0] tw_ecc_corrected_i,
-    input  logic                          store_partial_i,
-    input  logic                          store_started_i,
+    input  logic                          commit_partial_i,
+    input  logic                          committed_i,
     // first error of the job
     input  logic                          error_event_i,
     input  error_e                        event_error_i,
@@ -39,9 +39,8 @@ module ond_seq_result
   logic      [LogNumLanes+1:0] tw_corrected_q;
   logic      [ CountWidth-1:0] corrected_q;
   logic      [   CountWidth:0] corrected_sum;
-  logic      [           31:0] cycles_q;
+  logic      [           31:0] cycles_q;  // counts the result cycle ahead
   logic                        partial_q;
-  logic                        store_started_q;
   error_e                      error_q;
   detector_e                   detector_q;
   logic      [            2:0] index_q;
@@ -51,37 +50,32 @@ module ond_seq_result
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ecc_slots_q     <= '0;
-      ecc_sets_q      <= '0;
-      sp_corrected_q  <= '0;
-      tw_corrected_q  <= '0;
-      corrected_q     <= '0;
-      cycles_q        <= '0;
-      partial_q       <= 1'b0;
-      store_started_q <= 1'b0;
-      error_q         <= ErrNone;
-      detector_q      <= DetNone;
-      index_q         <= '0;
+      ecc_slots_q    <= '0;
+      ecc_sets_q     <= '0;
+      sp_corrected_q <= '0;
+      tw_corrected_q <= '0;
+      corrected_q    <= '0;
+      cycles_q       <= 32'd1;
+      partial_q      <= 1'b0;
+      error_q        <= ErrNone;
+      detector_q     <= DetNone;
+      index_q        <= '0;
     end else begin
       sp_corrected_q <= sp_ecc_corrected_i;
       tw_corrected_q <= tw_ecc_corrected_i;
       if (accept_i) begin
-        ecc_slots_q     <= '0;
-        ecc_sets_q      <= '0;
-        corrected_q     <= '0;
-        cycles_q        <= '0;
-        partial_q       <= 1'b0;
-        store_started_q <= 1'b0;
-        error_q         <= ErrNone;
-        detector_q      <= DetNone;
-        index_q         <= '0;
+        ecc_slots_q <= '0;
+        ecc_sets_q  <= '0;
+        corrected_q <= '0;
+        cycles_q    <= 32'd1;
+        partial_q   <= 1'b0;
+        error_q     <= ErrNone;
+        detector_q  <= DetNone;
+        index_q     <= '0;
       end else begin
-        // The store outcome can arrive while recovery drains the DMA
-        if (store_partial_i) begin
+        // The commit outcome can arrive while recovery drains the DMA
+        if (commit_partial_i) begin
           partial_q <= 1'b1;
-        end
-        if (store_started_i) begin
-          store_started_q <= 1'b1;
         end
         if (active_i) begin
           ecc_slots_q <= ecc_slots_q | sp_ecc_slots_i;
@@ -102,8 +96,8 @@ module ond_seq_result
   assign ecc_sets_o  = ecc_sets_q;
 
   // RESULT
-  // A damaged resident source or set rules out a retry, and so does a STORE
-  // that has started: its destination may be partly written and may be an
+  // A damaged resident source or set rules out a retry, and so does a commit
+  // that has started, because memory may be partly written and may hold an
   // operand of the retry.
   job_result_t result_d;
   logic [7:0] damaged_slots;
@@ -113,16 +107,16 @@ module ond_seq_result
   always_comb begin
     result_d               = '0;
     result_d.ecc_corrected = corrected_q;
-    result_d.cycles        = cycles_q + 32'd1;
+    result_d.cycles        = cycles_q;
     if (recovering_i) begin
       result_d.error = error_q;
       result_d.detector = detector_q;
       result_d.command = index_q;
-      result_d.partial = partial_q || store_partial_i;
+      result_d.partial = partial_q || commit_partial_i;
       result_d.slots_invalidated = dst_mask_i | ecc_slots_q;
       result_d.sets_invalidated = ecc_sets_q | param_sets_i;
       result_d.retry_allowed = (error_q == ErrFault) && (damaged_slots == '0) && (ecc_sets_q == '0)
-          && !store_started_q;
+          && !committed_i;
     end
   end
 

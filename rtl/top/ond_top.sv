@@ -92,7 +92,6 @@ module ond_top
   xfer_req_t                       xfer_req;
   logic                            xfer_done;
   xfer_status_e                    xfer_status;
-  logic                            xfer_partial;
   logic                            ld_valid;
   logic                            ld_ready;
   raw_t         [    NumLanes-1:0] ld_data;
@@ -198,6 +197,17 @@ module ond_top
   logic                            chk_clear;
   logic                            seq_err_parity;
   logic                            seq_err_counter;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            seq_job_active;  // for the checker's job window
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            chk_entropy_wait;
+  logic         [            15:0] progress_limit;
+
+  // The checker and the register file do not yet have these ports. Until
+  // they do, the watchdog runs at its reset limit and pauses while the
+  // checker asks for an entropy word that is not there.
+  assign progress_limit   = 16'(ProgressLimitReset);
+  assign chk_entropy_wait = entropy_ready_o && !entropy_valid_i;
 
   // REGISTER FILE AND RING MANAGER
   ond_host u_host (
@@ -357,7 +367,6 @@ module ond_top
       .xfer_req_o          (xfer_req),
       .xfer_done_i         (xfer_done),
       .xfer_status_i       (xfer_status),
-      .xfer_partial_i      (xfer_partial),
       .ld_valid_i          (ld_valid),
       .ld_ready_o          (ld_ready),
       .ld_data_i           (ld_data),
@@ -366,6 +375,15 @@ module ond_top
       .st_credit_i         (st_credit),
       .dma_abort_o         (dma_abort),
       .dma_idle_i          (dma_idle),
+      .stage_clear_o       (dma_stage_clear),
+      .commit_o            (dma_commit),
+      .commit_busy_i       (dma_commit_busy),
+      .commit_done_i       (dma_commit_done),
+      .commit_status_i     (dma_commit_status),
+      .commit_partial_i    (dma_commit_partial),
+      .commit_command_i    (dma_commit_command),
+      .dma_progress_i      (dma_progress),
+      .dma_bus_wait_i      (dma_bus_wait),
       .sp_rd_x_o           (sp_rd_x),
       .sp_rd_y_o           (sp_rd_y),
       .sp_rd_w_o           (sp_rd_w),
@@ -426,6 +444,10 @@ module ond_top
       .chk_abort_i         (chk_abort),
       .chk_detector_i      (chk_detector),
       .chk_clear_o         (chk_clear),
+      .chk_step_i          (tw_chk_rd_valid && tw_chk_rd_ready),
+      .entropy_wait_i      (chk_entropy_wait),
+      .job_active_o        (seq_job_active),
+      .progress_limit_i    (progress_limit),
       .err_parity_o        (seq_err_parity),
       .err_counter_o       (seq_err_counter)
   );

@@ -368,7 +368,8 @@ module tb_agen;
       default: begin
         check_tap(issue.tap_rd, current.tap_rd_en ? data_kind : TapNone, pass_last, issue.rd_x,
                   issue.rd_x, 1'b0, "store read tap");
-        check_tap(issue.tap_wr, TapNone, 1'b0, issue.rd_x, issue.rd_x, 1'b0, "store write tap");
+        check_tap(issue.tap_wr, current.tap_wr_en ? data_kind : TapNone, pass_last, issue.rd_x,
+                  issue.rd_x, 1'b0, "store write tap");
       end
     endcase
   endfunction

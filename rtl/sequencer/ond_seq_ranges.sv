@@ -1,0 +1,135 @@
+// Staging capacity and LOAD over STORE overlap checks, one command a cycle
+module ond_seq_ranges
+  import ond_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          accept_i,
+    input  logic          active_i,  // scan state
+    input  logic    [2:0] count_i,
+    input  log_n_t        log_n_i,
+    // command under scan
+    output logic    [2:0] select_o,
+    input  opcode_e       opcode_i,
+    input  addr_t         addr_i,
+    input  logic    [5:0] width_i,
+    // outcome
+    output logic          done_o,
+    output logic          fail_o,    // valid with done_o
+    output logic    [2:0] index_o
+);
+
+  `include "ond_assert.svh"
+
+  localparam int unsigned EndWidth = AxiAddrWidth + 1;
+  localparam int unsigned BytesWidth = PosWidth + 7;
+  localparam int unsigned TotalWidth = StagingAddrWidth + 1;
+
+  typedef logic [EndWidth-1:0] end_t;
+
+  // FIRST STAGE
+  // The byte range and staging beats of the command are registered before
+  // any compare, because the end address is a full-width add.
+  logic [                 2:0] index_q;
+  logic                        first_valid_q;
+  logic [                 2:0] first_index_q;
+  logic                        first_load_q;
+  logic                        first_store_q;
+  end_t                        first_start_q;
+  end_t                        first_end_q;
+  logic [StagingAddrWidth-1:0] first_beats_q;
+  logic                        take;
+  logic [      BytesWidth-1:0] bytes;
+
+  assign take     = active_i && (index_q < count_i);
+  assign select_o = index_q;
+  assign bytes    = BytesWidth'(width_i) << (log_n_i - log_n_t'(3));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q       <= '0;
+      first_valid_q <= 1'b0;
+      first_index_q <= '0;
+      first_load_q  <= 1'b0;
+      first_store_q <= 1'b0;
+      first_start_q <= '0;
+      first_end_q   <= '0;
+      first_beats_q <= '0;
+    end else if (accept_i) begin
+      index_q       <= '0;
+      first_valid_q <= 1'b0;
+    end else begin
+      first_valid_q <= take;
+      if (take) begin
+        index_q       <= index_q + 3'd1;
+        first_index_q <= index_q;
+        first_load_q  <= (opcode_i == OpLoad);
+        first_store_q <= (opcode_i == OpStore);
+        first_start_q <= EndWidth'(addr_i);
+        first_end_q   <= EndWidth'(addr_i) + EndWidth'(bytes);
+        first_beats_q <= store_beats(addr_i[LogBeatBytes-1:0], width_i, log_n_i);
+      end
+    end
+  end
+
+  // SECOND STAGE
+  logic [MaxCommands-1:0] store_valid_q;
+  end_t [MaxCommands-1:0] store_start_q;
+  end_t [MaxCommands-1:0] store_end_q;
+  logic [ TotalWidth-1:0] total_q;
+  logic [ TotalWidth-1:0] total_next;
+  logic                   overlap;
+  logic                   over_capacity;
+  logic                   fail_q;
+  logic [            2:0] fail_index_q;
+
+  assign total_next = total_q + TotalWidth'(first_beats_q);
+  assign over_capacity = first_store_q && (total_next > TotalWidth'(StagingBeats));
+
+  always_comb begin
+    overlap = 1'b0;
+    for (int unsigned index = 0; index < MaxCommands; index++) begin
+      if (store_valid_q[index] && (first_start_q < store_end_q[index])
+          && (store_start_q[index] < first_end_q)) begin
+        overlap = first_load_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_valid_q <= '0;
+      store_start_q <= '0;
+      store_end_q   <= '0;
+      total_q       <= '0;
+      fail_q        <= 1'b0;
+      fail_index_q  <= '0;
+    end else if (accept_i) begin
+      store_valid_q <= '0;
+      total_q       <= '0;
+      fail_q        <= 1'b0;
+      fail_index_q  <= '0;
+    end else if (first_valid_q) begin
+      if (first_store_q) begin
+        store_valid_q[first_index_q] <= 1'b1;
+        store_start_q[first_index_q] <= first_start_q;
+        store_end_q[first_index_q]   <= first_end_q;
+        total_q                      <= total_next;
+      end
+      if (!fail_q && (overlap || over_capacity)) begin
+        fail_q       <= 1'b1;
+        fail_index_q <= first_index_q;
+      end
+    end
+  end
+
+  assign done_o  = active_i && (index_q == count_i) && !first_valid_q;
+  assign fail_o  = fail_q;
+  assign index_o = fail_index_q;
+
+  // ASSERTIONS
+  `OND_ASSERT(RangesIndexBound, index_q <= count_i)
+  `OND_ASSERT(RangesInOrder, first_valid_q |-> (first_index_q == index_q - 3'd1))
+  `OND_ASSERT_KNOWN(RangesDoneKnown, active_i, {done_o, fail_o})
+
+endmodule
