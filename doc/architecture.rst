@@ -116,6 +116,14 @@ lane inputs. A mismatch there raises the counter detector, blocks that
 cycle's writes and poisons that cycle's read data. The DMA duplicates its
 address, length, unpack and pack paths in the same way.
 
+A few fields of the check copy steer nothing downstream, so they are compared
+in the sequencer itself and raise the same detector: the ready and busy flags,
+and the two checker tap enables and the domain of the pass register. The
+store credit count is kept twice as well. A difference between its copies is
+reported once, after which the check copy takes the primary's value, and both
+copies are reset at every job start and after recovery. A credit flip between
+jobs is thus counted as a fault outside a job and does not fail the next one.
+
 Parameter generation
 --------------------
 
@@ -255,6 +263,43 @@ A few rules keep the checker's lanes and streams in step with the passes:
 - A PMAC whose destination lacks a shadow first captures it in a read-only
   pass.
 
+Staged stores and the commit
+----------------------------
+
+A STORE runs at its place in the job, but only into the DMA's staging RAM.
+The sequencer clears staging when it accepts a job, and the DMA appends each
+STORE after the ones already staged. Ahead of each STORE pass the sequencer
+sends ChkStoreEval or ChkStoreCapture, and the write-port taps of the pass
+carry the slot position of every lane output 0. A source without a shadow is
+evaluated from the pass's own reads in the same list.
+
+The job commits when every command has finished, the checker is idle after
+ChkEnd and the last writes have drained. The sequencer then pulses the
+commit and waits in its own state for the DMA to report the commit done,
+and only then gives the result. A job that staged nothing goes straight to
+its result, so jobs on resident slots spend no cycles on the commit.
+
+Two checks of the job's descriptor run after the field, mask and set checks,
+one command a cycle, and only in a job with a LOAD or STORE:
+
+- The STOREs of the job together must fit in StagingBeats beats, counted
+  with ``store_beats()`` from each buffer's offset in the beat. The first
+  STORE that does not fit fails the job with ERROR DESCRIPTOR.
+- A LOAD whose byte range overlaps that of an earlier STORE of the same job
+  fails with ERROR DESCRIPTOR, because the LOAD would read memory as it was
+  before the job.
+
+Progress watchdog
+-----------------
+
+The sequencer counts the cycles of a running job without progress, from the
+cycle after the accept to the result, and not in recovery. Progress is a
+lane issue (the parameter generator's too), a scratchpad write, a checker
+command, tap or table read, or a DMA handshake or staging write. The count
+pauses while the DMA waits on the bus and while the checker waits for an
+entropy word. When it reaches WATCHDOG.LIMIT the job ends with FAULT and
+detector 8 and goes through the usual recovery.
+
 Recovery
 --------
 
@@ -267,10 +312,14 @@ response. A job that ends in an error of any kind leaves none of its
 destination slots valid, because a slot that was half written would
 otherwise carry a valid tag.
 
-Coefficients on their way to a STORE carry their residue into the DMA's
-store queue, where it is checked as each group leaves the queue. A mismatch
-poisons the beat, and that beat and every later beat of the store go out
-with zero strobes. A job whose STORE has started is not retried, because
-its destination may be partly written and may be an operand of the retry.
-The destination is therefore not always left untouched: the record's
-PARTIAL bit says whether any of it was written.
+Before the commit an error leaves memory untouched. The DMA discards
+staging on the abort, and a FAULT may be retried under the usual conditions.
+Once the commit has started the job is never retried. A detection during the
+commit goes through recovery as before, and the abort makes the DMA finish
+every burst it owes with zero strobes. The record then takes PARTIAL from
+the DMA's commit report. A write error of the commit ends the job with that
+error, COMMAND naming the STORE of the failing burst and PARTIAL set.
+Recovery gives the result only after the DMA has reported the commit over.
+
+The result leaves the sequencer from registers, one cycle after the
+decision.
