@@ -447,7 +447,7 @@ module ond_dma
       .burst_beats_i       (burst_beats),
       .burst_beats_copy_i  (burst_beats_copy),
       .store_detect_i      (store_detect),
-      .count_mismatch_i    (count_mismatch),
+      .count_mismatch_i    (count_mismatch || flush_q),
       .b_error_i           (b_error),
       .b_error_resp_i      (b_error_resp),
       .b_error_command_i   (b_error_command),

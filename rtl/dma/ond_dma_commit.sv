@@ -81,6 +81,7 @@ module ond_dma_commit
   logic                drained;
   logic                done_d;
   logic                state_error;
+  logic                unexplained;
   logic                index_error;
   commit_state_e       state_copy_q;  // inverted
   commit_state_e       state_copy;
@@ -107,11 +108,18 @@ module ond_dma_commit
           || ((state_q == CommitDrain) && drained && !stopped_q && !read_done_i));
 
   // FIRST EVENT
+  // Every stop records a status other than XferOk in the same cycle, so a
+  // stop without one can only come from a flip and counts as a detection.
+  assign unexplained = busy && stopped_q && (status_q == XferOk);
+
   always_comb begin
     event_now     = 1'b0;
     event_status  = XferOk;
     event_command = store_active_i ? store_command_i : entry_i.command;
-    if (busy && !stopped_q) begin
+    if (unexplained) begin
+      event_now    = 1'b1;
+      event_status = XferMismatch;
+    end else if (busy && !stopped_q) begin
       if (detect) begin
         event_now    = 1'b1;
         event_status = XferMismatch;
@@ -242,7 +250,7 @@ module ond_dma_commit
   assign busy_o        = busy;
   assign issue_o       = (state_q == CommitIssue) && !stopped_q;
   assign stop_o        = stopped_q;
-  assign detect_o      = detect && !stopped_q;
+  assign detect_o      = (detect && !stopped_q) || unexplained;
   assign done_o        = done_q;
   assign status_o      = done_status_q;
   assign partial_o     = done_partial_q;

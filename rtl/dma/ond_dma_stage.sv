@@ -175,14 +175,20 @@ module ond_dma_stage
   logic                           write_ptr_mismatch;
   logic        [   CodeWidth-1:0] write_code;
   logic                           store_bad_q;
+  beat_count_t                    beats_written_q;
+  logic                           count_bad;
   logic                           staged_bad_q;
   logic                           beat_bad;
 
   assign write_full = (write_ptr_q >= stage_addr_t'(StagingBeats));
   assign write_ptr_mismatch = (write_ptr_q != ~write_ptr_copy_q);
   assign write_o = write_valid_q && !write_full;
+  // A STORE must have written exactly the beats that both pack copies
+  // counted, and nothing may be written outside a STORE.
+  assign count_bad = running_i && complete_o
+      && ((beats_written_q != pack_beats) || (beats_written_q != pack_beats_copy));
   assign beat_bad = (beat_emit && (pack_mismatch || pack_poison || pack_poison_copy))
-      || (write_valid_q && (write_full || write_ptr_mismatch));
+      || (write_valid_q && (write_full || write_ptr_mismatch || !running_i)) || count_bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,6 +216,7 @@ module ond_dma_stage
       write_ptr_q      <= '0;
       write_ptr_copy_q <= '1;
       store_bad_q      <= 1'b0;
+      beats_written_q  <= '0;
       staged_bad_q     <= 1'b0;
     end else begin
       if (clear_i) begin
@@ -220,9 +227,15 @@ module ond_dma_stage
         write_ptr_copy_q <= ~(~write_ptr_copy_q + stage_addr_t'(1));
       end
       if (start_i) begin
-        store_bad_q <= 1'b0;
-      end else if (beat_bad) begin
-        store_bad_q <= 1'b1;
+        store_bad_q     <= 1'b0;
+        beats_written_q <= '0;
+      end else begin
+        if (beat_bad) begin
+          store_bad_q <= 1'b1;
+        end
+        if (write_o) begin
+          beats_written_q <= beats_written_q + beat_count_t'(1);
+        end
       end
       if (clear_i) begin
         staged_bad_q <= 1'b0;
@@ -232,7 +245,7 @@ module ond_dma_stage
     end
   end
 
-  assign store_bad_o  = store_bad_q;
+  assign store_bad_o  = store_bad_q || count_bad;
   assign staged_bad_o = staged_bad_q || write_ptr_mismatch;
   assign dup_error_o  = beat_emit && pack_mismatch;
 

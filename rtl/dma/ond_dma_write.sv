@@ -510,9 +510,12 @@ module ond_dma_write
   assign w_fail = w_bad && !w_bad_seen_q;
 
   // Double errors are left out here, as they depend on the beat being loaded.
+  // A beat of a store burst marked bad is reported again, so that a flip
+  // of the mark alone does not drop data unseen.
   assign store_detect = (aw_fail && (aw_kind_q == BurstStore))
       || (w_fail && (w_kind_q == BurstStore));
-  assign store_detect_o = store_detect || w_double;
+  assign store_detect_o = store_detect || w_double
+      || (w_load && !w_head_record && write_queue_head.bad);
   assign record_detect_o = (aw_fail && (aw_kind_q == BurstRecord))
       || (w_fail && (w_kind_q == BurstRecord));
   assign b_error_o = store_b_fire && (m_axi_bresp_i != AxiRespOkay);
