@@ -1437,15 +1437,20 @@ module tb_dma;
   // become idle. Assertions are off here, as the flips break the invariants
   // they check on purpose. Each round ends with a reset of the DMA and of the
   // memory model.
-  localparam int unsigned HangSites = 29;
+  localparam int unsigned HangSites = 30;
 
   int unsigned desc_beats_seen;
   int unsigned rec_done_seen;
   int unsigned commit_done_seen;
 
+  xfer_status_e commit_status_seen;
+
   always @(posedge clk) begin
     if (desc_rsp_valid) begin
       desc_beats_seen++;
+    end
+    if (commit_done) begin
+      commit_status_seen = commit_status;
     end
     if (rec_done) begin
       rec_done_seen++;
@@ -1485,7 +1490,8 @@ module tb_dma;
       25: return "u_write.u_response_queue.write_ptr_q";
       26: return "u_read.u_queue.read_ptr_q";
       27: return "store_flush_q";
-      default: return "u_write.w_last_q";
+      28: return "u_write.w_last_q";
+      default: return "u_write.aw_bad_q";
     endcase
   endfunction
 
@@ -1512,7 +1518,7 @@ module tb_dma;
       18: u_dma.u_commit.index_q[0] = ~u_dma.u_commit.index_q[0];
       19: u_dma.u_write.u_write_queue.read_ptr_q[0] = ~u_dma.u_write.u_write_queue.read_ptr_q[0];
       20: u_dma.u_read.desc_fill_q = ~u_dma.u_read.desc_fill_q;
-      21: u_dma.u_write.aw_kind_q = type(u_dma.u_write.aw_kind_q)'(!u_dma.u_write.aw_kind_q);
+      21: u_dma.u_write.aw_kind_q = type (u_dma.u_write.aw_kind_q)'(!u_dma.u_write.aw_kind_q);
       22: u_dma.u_commit.stopped_q = ~u_dma.u_commit.stopped_q;
       23: u_dma.u_stage.entries_q[0] = ~u_dma.u_stage.entries_q[0];
       24: u_dma.u_stage.u_prefetch.count_q[0] = ~u_dma.u_stage.u_prefetch.count_q[0];
@@ -1520,7 +1526,8 @@ module tb_dma;
       u_dma.u_write.u_response_queue.write_ptr_q[0] = ~u_dma.u_write.u_response_queue.write_ptr_q[0];
       26: u_dma.u_read.u_queue.read_ptr_q[0] = ~u_dma.u_read.u_queue.read_ptr_q[0];
       27: u_dma.store_flush_q = ~u_dma.store_flush_q;
-      default: u_dma.u_write.w_last_q = ~u_dma.u_write.w_last_q;
+      28: u_dma.u_write.w_last_q = ~u_dma.u_write.w_last_q;
+      default: u_dma.u_write.aw_bad_q = ~u_dma.u_write.aw_bad_q;
     endcase
   endtask
 
@@ -1534,6 +1541,7 @@ module tb_dma;
     new_job();
     set_traffic(70, 6);
     stage_store(random_address(1'b0), 24, 256, 1, '1, status);
+    job_snapshot();
     desc_beats_seen  = 0;
     rec_done_seen    = 0;
     commit_done_seen = 0;
@@ -1588,14 +1596,12 @@ module tb_dma;
     abort <= 1'b0;
     check(guard < 20000, $sformatf(
           "flip of %s: DMA idle %0b, commit done %0d, descriptor beats %0d, records %0d",
-          hang_site_name(
-              site
-          ),
-          idle,
-          commit_done_seen,
-          desc_beats_seen,
-          rec_done_seen
-          ));
+          hang_site_name(site), idle, commit_done_seen, desc_beats_seen, rec_done_seen));
+    // A flip that was not reported must have left the destination right
+    if ((commit_done_seen == 1) && (commit_status_seen == XferOk)
+        && (err_dup_count == dup_before)) begin
+      check_memory(MemoryAll, $sformatf("unreported flip of %s", hang_site_name(site)));
+    end
     reset_pulse();
     repeat (2) @(posedge clk);
   endtask
