@@ -30,6 +30,7 @@ module ond_host
     input  logic        [   AxiDataWidth-1:0] desc_rsp_data_i,
     input  logic                              desc_rsp_last_i,
     input  logic        [                1:0] desc_rsp_resp_i,
+    input  logic                              desc_fault_i,
     // completion record writes
     output logic                              rec_req_valid_o,
     input  logic                              rec_req_ready_i,
@@ -45,6 +46,9 @@ module ond_host
     input  job_result_t                       result_i,
     // engine state for the idle status
     input  logic                              engine_idle_i,
+    // faults charged to no job and the progress bound
+    input  logic                              idle_fault_i,
+    output logic        [               15:0] progress_limit_o,
     output logic                              irq_o
 );
 
@@ -80,6 +84,7 @@ module ond_host
   logic                                     halt_event;
   logic                                     fatal_event;
   logic                                     busy;
+  logic                                     fetch_fault;
 
   ond_host_regs u_regs (
       .clk_i               (clk_i),
@@ -126,7 +131,10 @@ module ond_host
       .fatal_event_i       (fatal_event),
       .result_fault_i      (result_valid_i && (result_i.error == ErrFault)),
       .result_ecc_i        (result_valid_i ? result_i.ecc_corrected : 16'd0),
+      .idle_fault_i        (idle_fault_i),
+      .fetch_fault_i       (fetch_fault),
       .idle_i              (engine_idle_i && !busy),
+      .progress_limit_o    (progress_limit_o),
       .irq_o               (irq_o)
   );
 
@@ -160,6 +168,7 @@ module ond_host
       .halt_event_o        (halt_event),
       .fatal_event_o       (fatal_event),
       .busy_o              (busy),
+      .fetch_fault_o       (fetch_fault),
       .desc_req_valid_o    (desc_req_valid_o),
       .desc_req_ready_i    (desc_req_ready_i),
       .desc_req_addr_o     (desc_req_addr_o),
@@ -167,6 +176,7 @@ module ond_host
       .desc_rsp_data_i     (desc_rsp_data_i),
       .desc_rsp_last_i     (desc_rsp_last_i),
       .desc_rsp_resp_i     (desc_rsp_resp_i),
+      .desc_fault_i        (desc_fault_i),
       .rec_req_valid_o     (rec_req_valid_o),
       .rec_req_ready_i     (rec_req_ready_i),
       .rec_req_addr_o      (rec_req_addr_o),

@@ -53,7 +53,10 @@ module ond_host_regs
     input  logic                                          fatal_event_i,
     input  logic                                          result_fault_i,
     input  logic    [               15:0]                 result_ecc_i,
+    input  logic                                          idle_fault_i,
+    input  logic                                          fetch_fault_i,
     input  logic                                          idle_i,
+    output logic    [               15:0]                 progress_limit_o,
     output logic                                          irq_o
 );
 
@@ -74,7 +77,9 @@ module ond_host_regs
   localparam logic [LiteAddrWidth-1:0] AddrJobCount = 12'h040;
   localparam logic [LiteAddrWidth-1:0] AddrFaultCount = 12'h044;
   localparam logic [LiteAddrWidth-1:0] AddrEccCount = 12'h048;
+  localparam logic [LiteAddrWidth-1:0] AddrIdleFaultCount = 12'h04C;
   localparam logic [LiteAddrWidth-1:0] AddrFatalRecord = 12'h050;
+  localparam logic [LiteAddrWidth-1:0] AddrWatchdog = 12'h060;
   localparam logic [LiteAddrWidth-1:0] AddrRingFirst = 12'h100;
 
   // Ring register index within the 32-byte block of a ring
@@ -124,6 +129,8 @@ module ond_host_regs
   word_t                                     job_count_q;
   word_t                                     fault_count_q;
   word_t                                     ecc_count_q;
+  word_t                                     idle_fault_count_q;  // saturates
+  logic  [             15:0]                 watchdog_limit_q;
   logic  [     NumRings-1:0][          63:7] ring_base_q;
   logic  [     NumRings-1:0][ SizeWidth-1:0] ring_size_q;
   logic  [     NumRings-1:0][IndexWidth-1:0] ring_prod_q;
@@ -225,10 +232,12 @@ module ond_host_regs
         AddrJobCount:            read_word = job_count_q;
         AddrFaultCount:          read_word = fault_count_q;
         AddrEccCount:            read_word = ecc_count_q;
+        AddrIdleFaultCount:      read_word = idle_fault_count_q;
         AddrFatalRecord:         read_word = fatal_record_i[31:0];
         AddrFatalRecord + 12'h4: read_word = fatal_record_i[63:32];
         AddrFatalRecord + 12'h8: read_word = fatal_record_i[95:64];
         AddrFatalRecord + 12'hC: read_word = fatal_record_i[127:96];
+        AddrWatchdog:            read_word = word_t'(watchdog_limit_q);
         default:                 read_word = '0;
       endcase
     end
@@ -252,12 +261,13 @@ module ond_host_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stop_q        <= 1'b0;
-      clear_fatal_q <= 1'b0;
-      irq_enable_q  <= '0;
-      cpl_base_q    <= '0;
-      cpl_size_q    <= '0;
-      cpl_cons_q    <= '0;
+      stop_q           <= 1'b0;
+      clear_fatal_q    <= 1'b0;
+      irq_enable_q     <= '0;
+      cpl_base_q       <= '0;
+      cpl_size_q       <= '0;
+      cpl_cons_q       <= '0;
+      watchdog_limit_q <= 16'(ProgressLimitReset);
     end else begin
       clear_fatal_q <= 1'b0;
       if (write_en) begin
@@ -275,6 +285,9 @@ module ond_host_regs
           AddrCplBaseHi: cpl_base_q[63:32] <= merge(cpl_base_q[63:32], w_data_q, write_mask);
           AddrCplSize: cpl_size_q <= SizeWidth'(merge(word_t'(cpl_size_q), w_data_q, write_mask));
           AddrCplCons: cpl_cons_q <= IndexWidth'(merge(word_t'(cpl_cons_q), w_data_q, write_mask));
+          AddrWatchdog: begin
+            watchdog_limit_q <= 16'(merge(word_t'(watchdog_limit_q), w_data_q, write_mask));
+          end
           default: ;
         endcase
       end
@@ -348,12 +361,25 @@ module ond_host_regs
   end
 
   // COUNTERS
+  // Both fault sources can pulse in one cycle, so the count may move by two
+  logic [1:0] idle_fault_add;
+  logic [LiteDataWidth:0] idle_fault_sum;
+
+  assign idle_fault_add = 2'(idle_fault_i) + 2'(fetch_fault_i);
+  assign idle_fault_sum = {1'b0, idle_fault_count_q} + (LiteDataWidth + 1)'(idle_fault_add);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_count_q   <= '0;
-      fault_count_q <= '0;
-      ecc_count_q   <= '0;
+      job_count_q        <= '0;
+      fault_count_q      <= '0;
+      ecc_count_q        <= '0;
+      idle_fault_count_q <= '0;
     end else begin
+      if (idle_fault_sum[LiteDataWidth]) begin
+        idle_fault_count_q <= '1;
+      end else begin
+        idle_fault_count_q <= idle_fault_sum[LiteDataWidth-1:0];
+      end
       if (record_written_i) begin
         job_count_q <= job_count_q + word_t'(1);
       end
@@ -378,12 +404,13 @@ module ond_host_regs
     end
   end
 
-  assign stop_o        = stop_q;
-  assign clear_fatal_o = clear_fatal_q;
-  assign cpl_base_o    = {cpl_base_q, 4'd0};
-  assign cpl_size_o    = cpl_size_q;
-  assign cpl_cons_o    = cpl_cons_q;
-  assign irq_o         = irq_q;
+  assign stop_o           = stop_q;
+  assign clear_fatal_o    = clear_fatal_q;
+  assign cpl_base_o       = {cpl_base_q, 4'd0};
+  assign cpl_size_o       = cpl_size_q;
+  assign cpl_cons_o       = cpl_cons_q;
+  assign irq_o            = irq_q;
+  assign progress_limit_o = watchdog_limit_q;
 
   // ASSERTIONS
   `OND_ASSERT_HANDSHAKE(BStable, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)

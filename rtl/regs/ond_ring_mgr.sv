@@ -37,6 +37,7 @@ module ond_ring_mgr
     output logic                                         halt_event_o,
     output logic                                         fatal_event_o,
     output logic                                         busy_o,
+    output logic                                         fetch_fault_o,
     // descriptor fetch
     output logic                                         desc_req_valid_o,
     input  logic                                         desc_req_ready_i,
@@ -45,6 +46,7 @@ module ond_ring_mgr
     input  logic        [ DataWidth-1:0]                 desc_rsp_data_i,
     input  logic                                         desc_rsp_last_i,
     input  logic        [           1:0]                 desc_rsp_resp_i,
+    input  logic                                         desc_fault_i,
     // completion record writes
     output logic                                         rec_req_valid_o,
     input  logic                                         rec_req_ready_i,
@@ -64,6 +66,8 @@ module ond_ring_mgr
 
   localparam int unsigned DescBeats = DescriptorBytes * 8 / DataWidth;
   localparam int unsigned BeatWidth = $clog2(DescBeats);
+  localparam int unsigned DescWords = DescriptorBytes / 4;
+  localparam int unsigned BeatWords = DataWidth / 32;
   localparam int unsigned RecPtrWidth = $clog2(RecordDepth) + 1;
   localparam int unsigned DescShift = $clog2(DescriptorBytes);
   localparam int unsigned RecShift = $clog2(RecordBytes);
@@ -74,7 +78,8 @@ module ond_ring_mgr
 
   typedef enum logic [2:0] {
     PfIdle,
-    PfAddress,
+    PfAddressLow,
+    PfAddressHigh,
     PfRequest,
     PfReceive,
     PfReady
@@ -98,10 +103,16 @@ module ond_ring_mgr
   ring_id_t                                     pf_ring_q;
   index_t                                       pf_index_q;
   addr_t                                        pf_addr_q;
+  logic                                         pf_carry_q;  // out of address bit 31
   logic       [  BeatWidth-1:0]                 pf_beat_q;
   logic       [            1:0]                 pf_resp_q;
   logic                                         pf_stale_q;
   logic       [  DescBeats-1:0][ DataWidth-1:0] pf_data_q;
+  logic       [  DescWords-1:0]                 pf_parity_q;  // even parity per 32-bit word
+  logic                                         pf_fault_q;  // DMA detection in this fetch
+  logic                                         pf_parity_bad;
+  logic                                         pf_discard_fault;
+  logic                                         pf_fetching;
   logic                                         pf_drop;
 
   // CURRENT JOB
@@ -187,8 +198,22 @@ module ond_ring_mgr
   assign pf_drop = pf_stale_q || !ring_enable_i[pf_ring_q] || halted_q[pf_ring_q]
       || ring_discard_i[pf_ring_q] || stop_i || fatal_q;
 
-  assign offer_new = (pf_state_q == PfReady) && !pf_drop && !pf_resp_q[1] && !job_active_q
-      && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth))
+  // HELD DESCRIPTOR CHECK
+  // The parity compare is combinational on purpose: a flip in the cycle of
+  // the hand-over must still stop the copy into the job register.
+  always_comb begin
+    logic [DescWords-1:0][31:0] words;
+    words = pf_data_q;
+    pf_parity_bad = 1'b0;
+    for (int unsigned word = 0; word < DescWords; word++) begin
+      pf_parity_bad |= (^words[word]) != pf_parity_q[word];
+    end
+  end
+
+  assign pf_discard_fault = (pf_state_q == PfReady) && (pf_fault_q || pf_parity_bad);
+
+  assign offer_new = (pf_state_q == PfReady) && !pf_drop && !pf_discard_fault && !pf_resp_q[1]
+      && !job_active_q && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth))
       && (pf_need_two ? room_two_q : room_one_q);
 
   assign offer_retry = retry_pending_q && !job_valid_q && !stop_i && !fatal_q && job_ready_i
@@ -197,8 +222,8 @@ module ond_ring_mgr
   // The fetch error record skips the sequencer but waits for the job
   // boundary. Its record then follows the record of the entry before it on
   // the same ring, so the consumer index never passes a job still running.
-  assign fetch_error_done = (pf_state_q == PfReady) && !pf_drop && pf_resp_q[1]
-      && !job_active_q && (rec_count < rec_ptr_t'(RecordDepth)) && room_one_q;
+  assign fetch_error_done = (pf_state_q == PfReady) && !pf_drop && !pf_discard_fault
+      && pf_resp_q[1] && !job_active_q && (rec_count < rec_ptr_t'(RecordDepth)) && room_one_q;
 
   // RECORDS
   assign retry_now = job_retry_q && !job_q.attempt && (result_i.error == ErrFault)
@@ -292,35 +317,48 @@ module ond_ring_mgr
       pf_ring_q  <= '0;
       pf_index_q <= '0;
       pf_addr_q  <= '0;
+      pf_carry_q <= 1'b0;
       pf_beat_q  <= '0;
       pf_resp_q  <= 2'b00;
       pf_stale_q <= 1'b0;
+      pf_fault_q <= 1'b0;
     end else begin
       unique case (pf_state_q)
         PfIdle: begin
           if (select_valid && !stop_i && !fatal_q) begin
-            pf_state_q <= PfAddress;
+            pf_state_q <= PfAddressLow;
             pf_ring_q  <= select_ring;
             pf_index_q <= issue_index_q[select_ring];
             pf_beat_q  <= '0;
             pf_resp_q  <= 2'b00;
             pf_stale_q <= 1'b0;
+            pf_fault_q <= 1'b0;
           end
         end
-        PfAddress: begin
-          pf_state_q <= PfRequest;
-          pf_addr_q <= ring_base_i[pf_ring_q] + (addr_t'(wrap(
+        // The entry address is added in two halves over two cycles
+        PfAddressLow: begin
+          pf_state_q <= PfAddressHigh;
+          {pf_carry_q, pf_addr_q[31:0]} <= {1'b0, ring_base_i[pf_ring_q][31:0]} + (33'(wrap(
               pf_index_q, ring_size_i[pf_ring_q]
           )) << DescShift);
+          pf_stale_q <= pf_drop;
+        end
+        PfAddressHigh: begin
+          pf_state_q <= PfRequest;
+          pf_addr_q[63:32] <= ring_base_i[pf_ring_q][63:32] + 32'(pf_carry_q);
           pf_stale_q <= pf_drop;
         end
         PfRequest: begin
           if (desc_req_ready_i) begin
             pf_state_q <= PfReceive;
+            pf_fault_q <= desc_fault_i;
           end
           pf_stale_q <= pf_drop;
         end
         PfReceive: begin
+          if (desc_fault_i) begin
+            pf_fault_q <= 1'b1;
+          end
           if (desc_rsp_valid_i) begin
             pf_beat_q <= pf_beat_q + BeatWidth'(1);
             if (desc_rsp_resp_i[1] && !pf_resp_q[1]) begin
@@ -333,7 +371,7 @@ module ond_ring_mgr
           pf_stale_q <= pf_drop;
         end
         PfReady: begin
-          if (pf_drop || offer_new || fetch_error_done) begin
+          if (pf_drop || pf_discard_fault || offer_new || fetch_error_done) begin
             pf_state_q <= PfIdle;
           end
         end
@@ -342,10 +380,13 @@ module ond_ring_mgr
     end
   end
 
-  // Descriptor data carry no reset: they are read only in PfReady
+  // Descriptor data and parity carry no reset: they are read only in PfReady
   always_ff @(posedge clk_i) begin
     if ((pf_state_q == PfReceive) && desc_rsp_valid_i) begin
       pf_data_q[pf_beat_q] <= desc_rsp_data_i;
+      for (int unsigned word = 0; word < BeatWords; word++) begin
+        pf_parity_q[pf_beat_q*BeatWords+word] <= ^desc_rsp_data_i[32*word+:32];
+      end
     end
   end
 
@@ -488,6 +529,10 @@ module ond_ring_mgr
   assign cpl_prod_o = cpl_prod_q;
   assign fatal_o = fatal_q;
 
+  // A detection outside a fetch belongs to no descriptor and is only counted
+  assign pf_fetching = (pf_state_q == PfReceive) || ((pf_state_q == PfRequest) && desc_req_ready_i);
+  assign fetch_fault_o = pf_discard_fault || (desc_fault_i && !pf_fetching);
+
   // ASSERTIONS
   `OND_ASSERT_HANDSHAKE(DescReqStable, desc_req_valid_o, desc_req_ready_i, desc_req_addr_o)
   `OND_ASSERT_HANDSHAKE(RecReqStable, rec_req_valid_o, rec_req_ready_i, {rec_req_addr_o,
@@ -506,6 +551,8 @@ module ond_ring_mgr
       JobEntriesReserved,
       job_valid_o |-> ((cpl_claim_q - cpl_issue_q) > index_t'(rec_ptr_t'(rec_push_ptr_q - rec_issue_ptr_q))))
   `OND_ASSERT(JobNotStopped, $rose(job_valid_o) |-> ($past(!stop_i) && $past(!fatal_q)))
+  `OND_ASSERT(FaultyDescriptorDropped, pf_discard_fault |=> (pf_state_q == PfIdle))
+  `OND_ASSERT_KNOWN(DescFaultKnown, 1'b1, desc_fault_i)
   `OND_ASSERT_KNOWN(JobKnown, job_valid_o, job_o.ring)
   `OND_ASSERT_KNOWN(RecordKnown, rec_req_valid_o, rec_req_addr_o)
 
