@@ -227,6 +227,7 @@ module ond_top
       .desc_rsp_data_i (desc_rsp_data),
       .desc_rsp_last_i (desc_rsp_last),
       .desc_rsp_resp_i (desc_rsp_resp),
+      .desc_fault_i    (1'b0),
       .rec_req_valid_o (rec_req_valid),
       .rec_req_ready_i (rec_req_ready),
       .rec_req_addr_o  (rec_req_addr),
@@ -239,6 +240,11 @@ module ond_top
       .result_valid_i  (result_valid),
       .result_i        (result),
       .engine_idle_i   (seq_idle && dma_idle),
+      .idle_fault_i    (1'b0),
+      // The progress bound has no reader until the sequencer takes it
+      /* verilator lint_off PINCONNECTEMPTY */
+      .progress_limit_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .irq_o           (irq_o)
   );
 
