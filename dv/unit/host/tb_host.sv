@@ -10,6 +10,7 @@ module tb_host;
   );
   import "DPI-C" function int ond_fatal_record_offset(input int word);
   import "DPI-C" function int ond_reg_constant(input string name);
+  import "DPI-C" function int ond_fault_reg(input string name);
 
   localparam int unsigned BeatBytes = AxiDataWidth / 8;
   localparam int unsigned DescBeats = DescriptorBytes / BeatBytes;
@@ -86,6 +87,11 @@ module tb_host;
   logic                            result_valid = 1'b0;
   job_result_t                     result = '0;
   logic                            engine_idle;
+  logic                            desc_fault = 1'b0;
+  logic                            idle_fault;
+  logic                            idle_fault_direct = 1'b0;
+  logic                            idle_fault_random = 1'b0;
+  logic        [             15:0] progress_limit;
   logic                            irq;
 
   ond_host u_dut (
@@ -115,6 +121,7 @@ module tb_host;
       .desc_rsp_data_i (desc_rsp_data),
       .desc_rsp_last_i (desc_rsp_last),
       .desc_rsp_resp_i (desc_rsp_resp),
+      .desc_fault_i    (desc_fault),
       .rec_req_valid_o (rec_req_valid),
       .rec_req_ready_i (rec_req_ready),
       .rec_req_addr_o  (rec_req_addr),
@@ -127,6 +134,8 @@ module tb_host;
       .result_valid_i  (result_valid),
       .result_i        (result),
       .engine_idle_i   (engine_idle),
+      .idle_fault_i    (idle_fault),
+      .progress_limit_o(progress_limit),
       .irq_o           (irq)
   );
 
@@ -175,6 +184,12 @@ module tb_host;
     return offset[11:0];
   endfunction
 
+  function automatic word_t fault_reg(string name);
+    int value = ond_fault_reg(name);
+    if (value == -1) $fatal(1, "unknown name %s", name);
+    return word_t'(value);
+  endfunction
+
   function automatic word_t constant(string name);
     int value = ond_reg_constant(name);
     if (value == -1) $fatal(1, "unknown constant %s", name);
@@ -218,6 +233,7 @@ module tb_host;
   int unsigned        records_ok;
   int unsigned        faults_model;
   int unsigned        ecc_model;
+  int unsigned        idle_fault_model;  // pulses and descriptor discards
   int unsigned        reserved_model;  // completion entries claimed
   bit                 fatal_model;
   int unsigned        fatal_since;
@@ -563,6 +579,13 @@ module tb_host;
   int unsigned       fetch_error_beat;
   logic        [1:0] fetch_error_resp;
   bit                fetch_error_this;
+  // one-shot detection on a chosen beat of a chosen descriptor, whose beats
+  // then arrive corrupted
+  bit                desc_fault_armed = 1'b0;
+  u64_t              desc_fault_addr;
+  int unsigned       desc_fault_beat;
+  bit                desc_fault_this;
+  int unsigned       desc_faults;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -591,11 +614,22 @@ module tb_host;
         desc_beat = 0;
         fetch_error_this = fetch_error_armed && (fetch_error_addr == desc_addr);
         if (fetch_error_this) fetch_error_armed = 1'b0;
+        desc_fault_this = desc_fault_armed && (desc_fault_addr == desc_addr);
+        if (desc_fault_this) desc_fault_armed = 1'b0;
       end
+      desc_fault <= 1'b0;
       if (desc_streaming && chance(desc_valid_percent)) begin
         logic [AxiDataWidth-1:0] data;
         for (int i = 0; i < BeatBytes; i++) begin
           data[8*i+:8] = memory_byte(desc_addr + u64_t'(desc_beat * BeatBytes + i));
+        end
+        if (desc_fault_this) begin
+          data[3] = ~data[3];
+          if (desc_beat == desc_fault_beat) begin
+            desc_fault <= 1'b1;
+            desc_faults++;
+            idle_fault_model++;
+          end
         end
         desc_rsp_valid <= 1'b1;
         desc_rsp_data <= data;
@@ -732,6 +766,10 @@ module tb_host;
     records_ok = 0;
     faults_model = 0;
     ecc_model = 0;
+    idle_fault_model = 0;
+    idle_fault_pulses = 0;
+    desc_fault_armed = 1'b0;
+    desc_faults = 0;
     reserved_model = 0;
     fatal_model = 1'b0;
     handed.delete();
@@ -758,6 +796,20 @@ module tb_host;
     reset_models();
     rst_n <= 1'b1;
   endtask
+
+  // IDLE FAULT SOURCE
+  int unsigned idle_fault_percent = 0;
+  int unsigned idle_fault_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n && idle_fault) begin
+      idle_fault_model++;
+      idle_fault_pulses++;
+    end
+    idle_fault_random <= (idle_fault_percent != 0) && chance(idle_fault_percent);
+  end
+
+  assign idle_fault = idle_fault_direct || idle_fault_random;
 
   task automatic wait_cycles(int unsigned cycles);
     repeat (cycles) @(posedge clk);
@@ -813,6 +865,7 @@ module tb_host;
     expect_read(reg_addr("OND_JOB_COUNT"), records_ok, {what, ": JOB_COUNT"});
     expect_read(reg_addr("OND_FAULT_COUNT"), faults_model, {what, ": FAULT_COUNT"});
     expect_read(reg_addr("OND_ECC_COUNT"), ecc_model, {what, ": ECC_COUNT"});
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), idle_fault_model, {what, ": IDLE_FAULT_COUNT"});
   endtask
 
   // TESTS
@@ -833,6 +886,9 @@ module tb_host;
     expect_read(reg_addr("OND_JOB_COUNT"), 0, "JOB_COUNT reset");
     expect_read(reg_addr("OND_FAULT_COUNT"), 0, "FAULT_COUNT reset");
     expect_read(reg_addr("OND_ECC_COUNT"), 0, "ECC_COUNT reset");
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 0, "IDLE_FAULT_COUNT reset");
+    expect_read(fault_reg("OND_WATCHDOG"), fault_reg("OND_WATCHDOG_RESET"), "WATCHDOG reset");
+    check(progress_limit == 16'(fault_reg("OND_WATCHDOG_RESET")), "progress limit after reset");
     for (int word = 0; word < 4; word++) begin
       expect_read(12'(ond_fatal_record_offset(word)), 0, "FATAL_RECORD reset");
     end
@@ -914,18 +970,19 @@ module tb_host;
   endtask
 
   // An access in the first cycle after reset, then after a reset in traffic
-  task automatic test_first_cycle();
+  task automatic test_first_cycle(logic [11:0] write_addr, word_t write_data,
+                                  logic [11:0] read_addr, word_t read_value);
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     reset_models();
     rst_n   <= 1'b1;
-    awaddr  <= reg_addr("OND_IRQ_ENABLE");
+    awaddr  <= write_addr;
     awvalid <= 1'b1;
-    wdata   <= 32'h5;
+    wdata   <= write_data;
     wstrb   <= 4'hF;
     wvalid  <= 1'b1;
-    araddr  <= reg_addr("OND_ID");
+    araddr  <= read_addr;
     arvalid <= 1'b1;
     fork
       begin
@@ -941,15 +998,16 @@ module tb_host;
         arvalid <= 1'b0;
         rready  <= 1'b1;
         do @(posedge clk); while (!rvalid);
-        check(rdata == constant("OND_ID_VALUE"), "read in the first cycle after reset");
+        check(rdata == read_value, $sformatf(
+              "read of %03h in the first cycle after reset (%08h)", read_addr, rdata));
         rready <= 1'b0;
       end
     join
     bready <= 1'b1;
     do @(posedge clk); while (!bvalid);
     bready <= 1'b0;
-    expect_read(reg_addr("OND_IRQ_ENABLE"), 32'h5, "write in the first cycle after reset");
-    lite_write(reg_addr("OND_IRQ_ENABLE"), 0);
+    expect_read(write_addr, write_data, $sformatf(
+                "write of %03h in the first cycle after reset", write_addr));
   endtask
 
   task automatic test_reset_in_traffic();
@@ -1311,6 +1369,150 @@ module tb_host;
     rec_latency = 8;
   endtask
 
+  task automatic test_watchdog();
+    word_t limit_mask;
+    limit_mask = fault_reg("OND_WATCHDOG_LIMIT_MASK");
+    lite_write(fault_reg("OND_WATCHDOG"), 32'hFFFF_1234);
+    expect_read(fault_reg("OND_WATCHDOG"), 32'h1234 & limit_mask, "WATCHDOG field");
+    check(progress_limit == 16'h1234, "progress limit follows WATCHDOG");
+    lite_write(fault_reg("OND_WATCHDOG"), 32'h0000_AB00, 4'b0010);
+    expect_read(fault_reg("OND_WATCHDOG"), 32'hAB34, "partial write of WATCHDOG");
+    check(progress_limit == 16'hAB34, "progress limit after a partial write");
+    lite_write(fault_reg("OND_WATCHDOG"), 32'h0);
+    expect_read(fault_reg("OND_WATCHDOG"), 32'h0, "WATCHDOG holds 0");
+    check(progress_limit == 16'h0, "progress limit 0 is passed on as written");
+    lite_write(fault_reg("OND_WATCHDOG"), 32'hFFFF_FFFF);
+    expect_read(fault_reg("OND_WATCHDOG"), limit_mask, "WATCHDOG all ones");
+    lite_write(fault_reg("OND_IDLE_FAULT_COUNT"), 32'h77);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 0, "IDLE_FAULT_COUNT read only");
+
+    // a reset brings the limit back
+    apply_reset();
+    wait_cycles(2);
+    expect_read(fault_reg("OND_WATCHDOG"), fault_reg("OND_WATCHDOG_RESET"), "WATCHDOG after reset");
+    check(progress_limit == 16'(fault_reg("OND_WATCHDOG_RESET")), "progress limit after reset");
+  endtask
+
+  task automatic test_idle_fault_count();
+    // single pulses, then back to back
+    for (int i = 0; i < 5; i++) begin
+      @(posedge clk) idle_fault_direct <= 1'b1;
+      @(posedge clk) idle_fault_direct <= 1'b0;
+      wait_cycles(random_below(4));
+    end
+    @(posedge clk) idle_fault_direct <= 1'b1;
+    wait_cycles(7);
+    idle_fault_direct <= 1'b0;
+    wait_cycles(2);
+    check(idle_fault_model == 12, $sformatf("12 idle faults pulsed (%0d)", idle_fault_model));
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 12, "IDLE_FAULT_COUNT counts pulses");
+
+    // the count stops at all ones
+    @(negedge clk);
+    force u_dut.u_regs.idle_fault_count_q = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release u_dut.u_regs.idle_fault_count_q;
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk) idle_fault_direct <= 1'b1;
+    end
+    @(posedge clk) idle_fault_direct <= 1'b0;
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 32'hFFFF_FFFF, "IDLE_FAULT_COUNT saturates");
+    apply_reset();
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 0, "IDLE_FAULT_COUNT after reset");
+  endtask
+
+  // The fetch of one entry of ring 0 reports a DMA detection on the given
+  // beat and delivers corrupted beats. The entry must be fetched again and run
+  // once, from the clean copy. The faulted entry is either entry 1, prefetched
+  // while entry 0 runs, or entry 0, which would be handed over as soon as its
+  // last beat is in.
+  task automatic test_desc_fault(int unsigned beat, int unsigned idle_percent, bit under_job);
+    int unsigned fetches_before;
+    cpl_setup(64'h0000_000B_0000_0000, 4);
+    ring_setup(0, 64'h0000_0000_E000_0000, 3, constant("OND_RING_CTRL_ENABLE"));
+    desc_fault_armed = 1'b1;
+    desc_fault_addr = descriptor_addr(0, ring_prod_sw[0] + 16'(under_job));
+    desc_fault_beat = beat;
+    idle_fault_percent = idle_percent;
+    fetches_before = fetches;
+    ring_push(0, 1, ErrNone, ErrNone, 1'b0, 200);
+    ring_push(0, 2, ErrNone, ErrNone, 1'b0, 20);
+    drain("descriptor fault");
+    idle_fault_percent = 0;
+    wait_cycles(2);
+    check(desc_faults == 1, "one fetch reported a detection");
+    check(fetches == fetches_before + 4, $sformatf(
+          "faulted descriptor fetched again (%0d fetches for 3 entries)", fetches - fetches_before
+          ));
+    for (int index = 0; index < 3; index++) begin
+      check(handed.exists(key_of(0, 16'(index), 0)), $sformatf("entry %0d ran", index));
+    end
+    check(jobs_handed == 3, "each entry ran once");
+    check(idle_percent == 0 || idle_fault_pulses != 0, "idle faults pulsed alongside");
+    check_counters("descriptor fault");
+    cpl_consume_all();
+  endtask
+
+  // Ring 1's entry waits in the prefetch buffer while ring 0 runs. One bit of
+  // the held copy, or of its parity, is flipped there. The entry must be
+  // dropped, fetched again and run from memory.
+  task automatic test_held_parity(bit flip_parity);
+    int unsigned                                           fetches_before;
+    bit                                                    fetched;
+    logic        [        DescBeats-1:0][AxiDataWidth-1:0] held;
+    logic        [DescriptorBytes/4-1:0]                   parity;
+    int unsigned                                           position;
+    cpl_setup(64'h0000_000C_0000_0000, 4);
+    ring_setup(0, 64'h0000_0000_F000_0000, 2, constant("OND_RING_CTRL_ENABLE"));
+    ring_setup(1, 64'h0000_0000_F100_0000, 2, constant("OND_RING_CTRL_ENABLE"));
+    ring_push(0, 1, ErrNone, ErrNone, 1'b0, 600);
+    while (!seq_busy) @(posedge clk);
+    fetches_before = fetches;
+    ring_push(1, 1, ErrNone, ErrNone, 1'b0, 10);
+    fetched = 1'b0;
+    for (int i = 0; i < 300 && !fetched; i++) begin
+      @(posedge clk);
+      fetched = (fetches == fetches_before + 1) && !desc_streaming && (desc_pending.size() == 0)
+          && seq_busy;
+    end
+    check(fetched, "ring 1 prefetched while ring 0 runs");
+    wait_cycles(4);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 0, "no idle fault before the flip");
+
+    // flip for one cycle; the buffer keeps the value after the release
+    @(negedge clk);
+    if (flip_parity) begin
+      position = random_below(DescriptorBytes / 4);
+      parity = u_dut.u_ring_mgr.pf_parity_q;
+      parity[position] = ~parity[position];
+      force u_dut.u_ring_mgr.pf_parity_q = parity;
+      @(negedge clk);
+      release u_dut.u_ring_mgr.pf_parity_q;
+    end else begin
+      position = random_below(DescriptorBytes * 8);
+      held = u_dut.u_ring_mgr.pf_data_q;
+      held[position/AxiDataWidth][position%AxiDataWidth] =
+          ~held[position/AxiDataWidth][position%AxiDataWidth];
+      force u_dut.u_ring_mgr.pf_data_q = held;
+      @(negedge clk);
+      release u_dut.u_ring_mgr.pf_data_q;
+    end
+    idle_fault_model++;
+
+    check(seq_busy && seq_job.ring == 0, "ring 0 still running after the flip");
+    drain("held parity");
+    check(fetches == fetches_before + 2, $sformatf(
+          "held descriptor fetched again after a flip at %0d (%0d fetches)",
+          position,
+          fetches - fetches_before
+          ));
+    check(handed.exists(key_of(1, 0, 0)) && jobs_handed == 2, "ring 1 entry ran once");
+    check_counters("held parity");
+    cpl_consume_all();
+  endtask
+
   // SEQUENCE
   task automatic announce(string name);
     $display("cycle %0d: %s (%0d passed, %0d failed)", cycle, name, passed, failed);
@@ -1320,7 +1522,13 @@ module tb_host;
     reset_models();
     apply_reset();
     announce("test_first_cycle");
-    test_first_cycle();
+    test_first_cycle(fault_reg("OND_WATCHDOG"), 32'h0000_2345, fault_reg("OND_IDLE_FAULT_COUNT"),
+                     0);
+    announce("test_first_cycle");
+    test_first_cycle(reg_addr("OND_IRQ_ENABLE"), 32'h5, reg_addr("OND_ID"), constant("OND_ID_VALUE"
+                     ));
+    lite_write(reg_addr("OND_IRQ_ENABLE"), 0);
+    apply_reset();
     announce("test_reset_values");
     test_reset_values();
     announce("test_read_write");
@@ -1367,6 +1575,33 @@ module tb_host;
     apply_reset();
     announce("test_reset_in_traffic");
     test_reset_in_traffic();
+    apply_reset();
+    announce("test_watchdog");
+    test_watchdog();
+    apply_reset();
+    announce("test_idle_fault_count");
+    test_idle_fault_count();
+    apply_reset();
+    announce("test_desc_fault");
+    test_desc_fault(0, 0, 1'b1);
+    apply_reset();
+    announce("test_desc_fault");
+    test_desc_fault(DescBeats - 1, 0, 1'b1);
+    apply_reset();
+    announce("test_desc_fault");
+    test_desc_fault(DescBeats - 1, 0, 1'b0);
+    apply_reset();
+    announce("test_desc_fault");
+    test_desc_fault(0, 0, 1'b0);
+    apply_reset();
+    announce("test_desc_fault");
+    test_desc_fault(random_below(DescBeats), 30, 1'b1);
+    apply_reset();
+    announce("test_held_parity");
+    test_held_parity(1'b0);
+    apply_reset();
+    announce("test_held_parity");
+    test_held_parity(1'b1);
     apply_reset();
     announce("test_random");
     test_random();

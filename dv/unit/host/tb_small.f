@@ -7,4 +7,5 @@
 ../../../formal/ring/ond_host_props.sv
 ../../../formal/ring/ond_host_bind.sv
 ../../tb/ond_regs_dpi.c
+ond_host_dpi.c
 tb_host.sv
