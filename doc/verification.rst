@@ -188,6 +188,53 @@ nets. Ring 0 runs without retry and ring 1 with it. Each attempt's slots and
 stores are compared with the model, a flip counts as result-changing when
 they differ, and every missed flip is printed with its site, bit and cycle.
 
+Ring proof
+----------
+
+The ring manager has a bounded proof (``make formal``, ``formal/ring``). It
+runs the unit alone with two rings, 3-bit indices, rings and a completion
+ring of up to four entries, a record buffer of two and 512-bit beats, so a
+descriptor is two beats. Software, the DMA and the sequencer are free inputs
+under the assumptions of the interface document. The DMA may report a
+detection in any fetch, on its request or up to its last beat.
+
+The properties live in one module, ``ond_host_props``, which is bound into
+the ring manager. The same binding is part of the host unit test and of every
+top-level test, so each simulation checks them as concurrent assertions.
+
+========================  ==============================================================
+property                  meaning
+========================  ==============================================================
+EntryInOrder              a first attempt takes the next entry of its ring, so no entry
+                          is skipped or run twice
+FetchErrorInOrder         a fetch error record closes the next entry of its ring
+EntryBelowProducer        a taken entry lies between the consumer and producer index
+RetryOfSameEntry          attempt 1 repeats the entry just run, after a retryable fault
+RetryGoesFirst            a pending retry is handed over before any new entry
+OfferAllowed              no job while STOP or FATAL, and no new entry of a closed ring
+FinalRecordInOrder        the consumer index passes entries in order, by final records
+FinalRecordOfTakenEntry   a final record belongs to an entry that was taken
+OfferedFromEntry          the offered descriptor was fetched from its entry's address
+                          under the current base and size
+FaultyFetchNotOffered     a fetch with a DMA detection is never handed over
+========================  ==============================================================
+
+The proof adds one check of its own. The environment gives every descriptor
+a tag equal to its address, and the tag of an offered descriptor must match
+its entry, which shows the data (not only the request) came from the right
+place.
+
+Results, measured by ``make formal``:
+
+- bounded model check to depth 24 (``abc bmc3``): pass, in about 70 s
+- cover to depth 40: all 8 cover points reached, among them a descriptor
+  dropped for a DMA detection and then run from a clean fetch (step 15), in
+  50 to 80 s
+
+The proof is bounded. An unbounded run did not finish. A flip of the held
+descriptor or its parity is not in the proof, because it needs a forced
+value, and is tested in the host unit test instead.
+
 Coverage
 --------
 

@@ -3,7 +3,8 @@ module ond_host_props
 #(
     parameter  int unsigned RingCount  = NumRings,
     parameter  int unsigned IndexWidth = 16,
-    localparam int unsigned RingWidth  = (RingCount > 1) ? $clog2(RingCount) : 1
+    localparam int unsigned RingWidth  = (RingCount > 1) ? $clog2(RingCount) : 1,
+    localparam int unsigned SizeWidth  = 4
 ) (
     input logic                                         clk_i,
     input logic                                         rst_ni,
@@ -26,7 +27,14 @@ module ond_host_props
     input logic                                         fatal_i,
     input logic        [ RingCount-1:0]                 ring_enable_i,
     input logic        [ RingCount-1:0]                 ring_halted_i,
-    input logic        [ RingCount-1:0]                 ring_discard_i
+    input logic        [ RingCount-1:0]                 ring_discard_i,
+    input addr_t       [ RingCount-1:0]                 ring_base_i,
+    input logic        [ RingCount-1:0][ SizeWidth-1:0] ring_size_i,
+    input logic                                         desc_req_valid_i,
+    input logic                                         desc_req_ready_i,
+    input addr_t                                        desc_req_addr_i,
+    input logic                                         desc_fault_i,
+    input logic                                         offer_i
 );
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -50,30 +58,48 @@ module ond_host_props
   logic                                     stop_q;
   logic                                     fatal_q;
   logic     [RingCount-1:0]                 ring_open_q;
+  logic                                     fetch_accept;
+  addr_t                                    fetch_addr_q;
+  logic                                     fetch_faulted_q;
+  addr_t                                    entry_addr;
 
-  assign handed       = job_valid_i && job_ready_i;
+  assign handed = job_valid_i && job_ready_i;
   assign handed_first = handed && !job_i.attempt;
-  assign job_ring     = ring_id_t'(job_i.ring);
-  assign job_index    = index_t'(job_i.index);
-  assign rec_ring     = ring_id_t'(rec_ring_i);
-  assign rec_index    = index_t'(rec_index_i);
+  assign job_ring = ring_id_t'(job_i.ring);
+  assign job_index = index_t'(job_i.index);
+  assign rec_ring = ring_id_t'(rec_ring_i);
+  assign rec_index = index_t'(rec_index_i);
+  assign fetch_accept = desc_req_valid_i && desc_req_ready_i;
+
+  // Address of the entry being offered, under the base and size of now
+  assign entry_addr = ring_base_i[fetch_ring_i]
+      + (addr_t'(fetch_index_i & ~({IndexWidth{1'b1}} << ring_size_i[fetch_ring_i])) << 7);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q        <= '0;
-      retry_armed_q  <= 1'b0;
-      last_ring_q    <= '0;
-      last_index_q   <= '0;
-      last_attempt_q <= 1'b0;
-      job_valid_q    <= 1'b0;
-      stop_q         <= 1'b0;
-      fatal_q        <= 1'b0;
-      ring_open_q    <= '0;
+      taken_q         <= '0;
+      retry_armed_q   <= 1'b0;
+      last_ring_q     <= '0;
+      last_index_q    <= '0;
+      last_attempt_q  <= 1'b0;
+      job_valid_q     <= 1'b0;
+      stop_q          <= 1'b0;
+      fatal_q         <= 1'b0;
+      ring_open_q     <= '0;
+      fetch_addr_q    <= '0;
+      fetch_faulted_q <= 1'b0;
     end else begin
       job_valid_q <= job_valid_i;
       stop_q      <= stop_i;
       fatal_q     <= fatal_i;
       ring_open_q <= ring_enable_i & ~ring_halted_i & ~ring_discard_i;
+
+      if (fetch_accept) begin
+        fetch_addr_q    <= desc_req_addr_i;
+        fetch_faulted_q <= desc_fault_i;
+      end else if (desc_fault_i) begin
+        fetch_faulted_q <= 1'b1;
+      end
 
       for (int unsigned ring = 0; ring < RingCount; ring++) begin
         taken_q[ring] <= taken_q[ring]
@@ -96,41 +122,59 @@ module ond_host_props
   // PROPERTIES
   // Entries are taken in index order, so none is skipped or taken twice
   EntryInOrder :
-  assert property (@(posedge clk_i) !rst_ni || !handed_first || (job_index == taken_q[job_ring]));
+  assert property (@(posedge clk_i) !rst_ni || !handed_first || (job_index == taken_q[job_ring]))
+  else $error("ring property EntryInOrder failed");
 
   FetchErrorInOrder :
   assert property (@(posedge clk_i)
-      !rst_ni || !fetch_error_i || (fetch_index_i == taken_q[fetch_ring_i]));
+      !rst_ni || !fetch_error_i || (fetch_index_i == taken_q[fetch_ring_i]))
+  else $error("ring property FetchErrorInOrder failed");
 
   // A taken entry lies between the consumer and the producer index
   EntryBelowProducer :
   assert property (@(posedge clk_i)
       !rst_ni || !handed_first
-      || ((job_index - ring_cons_i[job_ring]) < (ring_prod_i[job_ring] - ring_cons_i[job_ring])));
+      || ((job_index - ring_cons_i[job_ring]) < (ring_prod_i[job_ring] - ring_cons_i[job_ring])))
+  else $error("ring property EntryBelowProducer failed");
 
   // Attempt 1 repeats the entry just run, only after a fault it may retry
   RetryOfSameEntry :
   assert property (@(posedge clk_i)
       !rst_ni || !(handed && job_i.attempt)
-      || (retry_armed_q && (job_ring == last_ring_q) && (job_index == last_index_q)));
+      || (retry_armed_q && (job_ring == last_ring_q) && (job_index == last_index_q)))
+  else $error("ring property RetryOfSameEntry failed");
 
   RetryGoesFirst :
-  assert property (@(posedge clk_i) !rst_ni || !(handed && retry_armed_q) || job_i.attempt);
+  assert property (@(posedge clk_i) !rst_ni || !(handed && retry_armed_q) || job_i.attempt)
+  else $error("ring property RetryGoesFirst failed");
 
   // A job is offered only if STOP and FATAL were clear the cycle before, and
   // a new entry only if its ring was open then
   OfferAllowed :
   assert property (@(posedge clk_i)
       !rst_ni || !(job_valid_i && !job_valid_q)
-      || (!stop_q && !fatal_q && (job_i.attempt || ring_open_q[job_ring])));
+      || (!stop_q && !fatal_q && (job_i.attempt || ring_open_q[job_ring])))
+  else $error("ring property OfferAllowed failed");
 
   // The consumer index passes an entry only by its final record, in order
   FinalRecordInOrder :
   assert property (@(posedge clk_i)
-      !rst_ni || !(rec_done_i && rec_last_i) || (rec_index == ring_cons_i[rec_ring]));
+      !rst_ni || !(rec_done_i && rec_last_i) || (rec_index == ring_cons_i[rec_ring]))
+  else $error("ring property FinalRecordInOrder failed");
 
   FinalRecordOfTakenEntry :
   assert property (@(posedge clk_i)
-      !rst_ni || !(rec_done_i && rec_last_i) || (taken_q[rec_ring] != ring_cons_i[rec_ring]));
+      !rst_ni || !(rec_done_i && rec_last_i) || (taken_q[rec_ring] != ring_cons_i[rec_ring]))
+  else $error("ring property FinalRecordOfTakenEntry failed");
+
+  // The descriptor offered was fetched from its own entry, and its fetch
+  // saw no DMA detection
+  OfferedFromEntry :
+  assert property (@(posedge clk_i) !rst_ni || !offer_i || (fetch_addr_q == entry_addr))
+  else $error("ring property OfferedFromEntry failed");
+
+  FaultyFetchNotOffered :
+  assert property (@(posedge clk_i) !rst_ni || !offer_i || !fetch_faulted_q)
+  else $error("ring property FaultyFetchNotOffered failed");
 
 endmodule

@@ -31,6 +31,7 @@ module ond_ring_formal
     input logic        [ DataWidth-1:0]                 desc_rsp_data_i,
     input logic                                         desc_rsp_last_i,
     input logic        [           1:0]                 desc_rsp_resp_i,
+    input logic                                         desc_fault_i,
     input logic                                         rec_req_ready_i,
     input logic                                         rec_done_i,
     input logic        [           1:0]                 rec_done_resp_i,
@@ -54,6 +55,7 @@ module ond_ring_formal
   logic                                     halt_event;
   logic                                     fatal_event;
   logic                                     busy;
+  logic                                     fetch_fault;
   logic                                     desc_req_valid;
   addr_t                                    desc_req_addr;
   logic                                     rec_req_valid;
@@ -63,10 +65,10 @@ module ond_ring_formal
   job_t                                     job;
 
   ond_ring_mgr #(
-      .RingCount (RingCount),
-      .IndexWidth(IndexWidth),
+      .RingCount  (RingCount),
+      .IndexWidth (IndexWidth),
       .RecordDepth(RecordDepth),
-      .DataWidth (DataWidth)
+      .DataWidth  (DataWidth)
   ) u_mgr (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -94,6 +96,7 @@ module ond_ring_formal
       .halt_event_o        (halt_event),
       .fatal_event_o       (fatal_event),
       .busy_o              (busy),
+      .fetch_fault_o       (fetch_fault),
       .desc_req_valid_o    (desc_req_valid),
       .desc_req_ready_i    (desc_req_ready_i),
       .desc_req_addr_o     (desc_req_addr),
@@ -101,6 +104,7 @@ module ond_ring_formal
       .desc_rsp_data_i     (desc_rsp_data_i),
       .desc_rsp_last_i     (desc_rsp_last_i),
       .desc_rsp_resp_i     (desc_rsp_resp_i),
+      .desc_fault_i        (desc_fault_i),
       .rec_req_valid_o     (rec_req_valid),
       .rec_req_ready_i     (rec_req_ready_i),
       .rec_req_addr_o      (rec_req_addr),
@@ -203,6 +207,10 @@ module ond_ring_formal
     )));
     assume (!rec_done_i || (records_open_q != '0));
 
+    // DMA: a detection in a descriptor fetch comes with its request or
+    // before its last beat
+    assume (!desc_fault_i || fetch_open_q || (desc_req_valid && desc_req_ready_i));
+
     // sequencer: one result per job
     assume (!result_valid_i || seq_busy_q);
 
@@ -237,9 +245,29 @@ module ond_ring_formal
     end
   end
 
+  // Last entry discarded for a detection, to see it run from a clean fetch
+  logic faulted_valid_q;
+  logic [RingWidth-1:0] faulted_ring_q;
+  index_t faulted_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      faulted_valid_q <= 1'b0;
+      faulted_ring_q  <= '0;
+      faulted_index_q <= '0;
+    end else if (u_mgr.pf_discard_fault) begin
+      faulted_valid_q <= 1'b1;
+      faulted_ring_q  <= u_mgr.pf_ring_q;
+      faulted_index_q <= u_mgr.pf_index_q;
+    end
+  end
+
   // REACHABILITY
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
+      cover (fetch_fault);
+      cover (u_mgr.offer_new && faulted_valid_q && (u_mgr.pf_ring_q == faulted_ring_q)
+             && (u_mgr.pf_index_q == faulted_index_q));
       cover (job_valid && job_ready_i && job.attempt);
       cover (u_mgr.fetch_error_done);
       cover (u_mgr.pf_stale_q && desc_rsp_valid_i && desc_rsp_last_i);

@@ -1,0 +1,2 @@
+ond_host_props.sv
+ond_host_bind.sv
