@@ -8,4 +8,5 @@ ond_tb_axi_mem.sv
 ond_tb_axi_checker.sv
 ond_tb_entropy.sv
 ond_tb_fault_inject.sv
+-F ../../formal/ring/ring_props.f
 tb_top.sv
