@@ -84,7 +84,7 @@ offset      name              access  reset        fields
 0x040       JOB_COUNT         RO      0            records written
 0x044       FAULT_COUNT       RO      0            attempts ended by a detector
 0x048       ECC_COUNT         RO      0            single ECC errors corrected
-0x04C       IDLE_FAULT_COUNT  RO      0            detections charged to no job (see Faults outside a job)
+0x04C       IDLE_FAULT_COUNT  RO      0            detections charged to no job, saturating (see Progress and faults outside a job)
 0x050-05C   FATAL_RECORD0-3   RO      0            the record whose write failed, words 0 to 3
 0x060       WATCHDOG          RW      0x400        [15:0] LIMIT: cycles without progress before the progress detector fires
 0x100+32r   RING_BASE_LO      RW      0            ring r base, bits 31:7 (bits 6:0 read 0)
@@ -335,11 +335,16 @@ job without progress, and the count pauses while the engine waits on the bus
 (a VALID held without READY, or a read or write response owed) or on the
 entropy port. When the count reaches ``WATCHDOG.LIMIT`` the progress detector
 fires and the job ends with FAULT and detector 8. The count restarts at every
-progress. A LIMIT below 256 may fire in normal operation; 0 is taken as 1.
+progress. A LIMIT below 256 may fire in normal operation.
 
 A detection is charged to the job whose data the faulty logic held. A
 detection in the fetch of a descriptor for a job that has not started
 discards that descriptor, which is fetched again. It fails no job and
 increments ``IDLE_FAULT_COUNT``. A detector that fires while its logic holds
 no job's data, for example between jobs, increments ``IDLE_FAULT_COUNT`` and
-fails no job.
+fails no job. The ring manager also keeps parity over each word of a fetched
+descriptor while it waits, and a parity mismatch discards and refetches the
+descriptor in the same way. ``IDLE_FAULT_COUNT`` saturates at 0xFFFFFFFF.
+
+``WATCHDOG.LIMIT`` holds any value written, 0 included; the engine uses 1 in
+place of 0.

@@ -15,7 +15,8 @@ static const struct name_value offsets[] = {
   ENTRY(OND_STATUS),      ENTRY(OND_IRQ_STATUS),  ENTRY(OND_IRQ_ENABLE),
   ENTRY(OND_CPL_BASE_LO), ENTRY(OND_CPL_BASE_HI), ENTRY(OND_CPL_SIZE),
   ENTRY(OND_CPL_PROD),    ENTRY(OND_CPL_CONS),    ENTRY(OND_JOB_COUNT),
-  ENTRY(OND_FAULT_COUNT), ENTRY(OND_ECC_COUNT),
+  ENTRY(OND_FAULT_COUNT), ENTRY(OND_ECC_COUNT),   ENTRY(OND_IDLE_FAULT_COUNT),
+  ENTRY(OND_WATCHDOG),
 };
 
 /* Ring register offsets for ring 0 */
@@ -29,6 +30,9 @@ static const struct name_value ring_offsets[] = {
 /* Single-bit fields and constants, looked up by their macro name */
 static const struct name_value constants[] = {
   ENTRY(OND_ID_VALUE),
+  ENTRY(OND_WATCHDOG_RESET),
+  ENTRY(OND_WATCHDOG_LIMIT_MASK),
+  ENTRY(OND_STAGING_BEATS),
   ENTRY(OND_CTRL_STOP),
   ENTRY(OND_CTRL_CLEAR_FATAL),
   ENTRY(OND_STATUS_IDLE),
