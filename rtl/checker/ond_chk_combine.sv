@@ -126,17 +126,18 @@ module ond_chk_combine
   // A first-layer half holds n/2 coefficients but its chains were scaled as
   // for n, which leaves it short by a factor of -r^(n/2). The lower half
   // therefore takes -r^(n/2+l) and the upper half, already at r^(n/2), r^l.
-  coef_t     operand_a_q;
-  coef_t     operand_b_q;
-  logic      operand_valid_q;
-  part_tag_t operand_tag_q;
+  mul_operand_t operand_a_q;  // one copy per partial product
+  mul_operand_t operand_b_q;
+  logic         operand_valid_q;
+  part_tag_t    operand_tag_q;
 
-  // The multiplier operands have no reset, so synthesis can size them for
-  // their fan-out.
+  // The multiplier operands have no reset, so synthesis can size them
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      operand_a_q <= sum_view[issue_group][issue_lane];
-      operand_b_q <= layer_low_view[issue_group] ? layer_view[issue_lane] : lane_view[issue_lane];
+      operand_a_q <= mul_operand(sum_view[issue_group][issue_lane]);
+      operand_b_q <= mul_operand(
+          layer_low_view[issue_group] ? layer_view[issue_lane] : lane_view[issue_lane]
+      );
     end
   end
 
@@ -171,8 +172,8 @@ module ond_chk_combine
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (operand_valid_q),
-      .a_i          (mul_operand(operand_a_q)),
-      .b_i          (mul_operand(operand_b_q)),
+      .a_i          (operand_a_q),
+      .b_i          (operand_b_q),
       .p_i          (p_i),
       .p_inv_neg_i  (p_inv_neg_i),
       .valid_o      (product_valid),

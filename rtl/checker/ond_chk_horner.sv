@@ -54,23 +54,24 @@ module ond_chk_horner
   end
 
   // HEAD AND ADD STAGE
-  coef_t     [TailDepth-1:0] tail_value_q;
-  logic      [TailDepth-1:0] tail_live_q;
-  coef_t                     head_value;
-  logic                      head_live;
-  coef_t                     sum_q;
-  coef_t                     factor_q;
-  logic                      mul_valid_q;
-  ring_tag_t                 tag_q;
+  coef_t        [TailDepth-1:0] tail_value_q;
+  logic         [TailDepth-1:0] tail_live_q;
+  coef_t                        head_value;
+  logic                         head_live;
+  mul_operand_t                 sum_q;  // one copy per partial product
+  mul_operand_t                 factor_q;
+  logic                         mul_valid_q;
+  ring_tag_t                    tag_q;
 
   assign head_value = tail_value_q[TailDepth-1];
   assign head_live  = tail_live_q[TailDepth-1];
 
-  // The operands have no reset or enable, which leaves synthesis free to
-  // size them for their fan-out into the partial products.
+  // The sum is written straight into its four copies, which costs the add
+  // stage only the load of three more flops. The copies have no reset or
+  // enable, which leaves synthesis free to size them.
   always_ff @(posedge clk_i) begin
-    sum_q    <= add_mod(head_live ? head_value : '0, pop_i ? coef_i : '0, add_p_q);
-    factor_q <= factor_i;
+    sum_q    <= mul_operand(add_mod(head_live ? head_value : '0, pop_i ? coef_i : '0, add_p_q));
+    factor_q <= mul_operand(factor_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,8 +102,8 @@ module ond_chk_horner
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (mul_valid_q),
-      .a_i          (mul_operand(sum_q)),
-      .b_i          (mul_operand(factor_q)),
+      .a_i          (sum_q),
+      .b_i          (factor_q),
       .p_i          (mul_p_q),
       .p_inv_neg_i  (mul_p_inv_neg_q),
       .valid_o      (product_valid),
