@@ -9,6 +9,7 @@ module ond_checker
     // entropy
     input  logic                            entropy_valid_i,
     output logic                            entropy_ready_o,
+    output logic                            entropy_wait_o,      // a job start waits for a word
     // verilator lint_off UNUSEDSIGNAL
     // Only the low log2 n bits of a word form the secret.
     input  logic         [EntropyWidth-1:0] entropy_data_i,
@@ -47,7 +48,10 @@ module ond_checker
     // first detection of the job, held until clear_i
     output logic                            abort_o,
     output detector_e                       detector_o,
-    input  logic                            clear_i
+    input  logic                            clear_i,
+    // charging
+    input  logic                            job_active_i,        // accept to result
+    output logic                            idle_fault_o         // detection outside a job
 );
 
   localparam int unsigned RingDepth = 16;
@@ -74,11 +78,16 @@ module ond_checker
   } rob_entry_t;
 
   function automatic logic is_stream(chk_op_e op);
-    return op == ChkEval || op == ChkCapture || op == ChkCompareEval || op == ChkCompareCapture;
+    return op == ChkEval || op == ChkCapture || op == ChkCompareEval || op == ChkCompareCapture
+        || op == ChkStoreEval || op == ChkStoreCapture;
   endfunction
 
   function automatic logic is_capture(chk_op_e op);
-    return op == ChkCapture || op == ChkCompareCapture;
+    return op == ChkCapture || op == ChkCompareCapture || op == ChkStoreCapture;
+  endfunction
+
+  function automatic logic is_store(chk_op_e op);
+    return op == ChkStoreEval || op == ChkStoreCapture;
   endfunction
 
   function automatic coef_t add_mod(coef_t a, coef_t b, coef_t p);
@@ -228,6 +237,7 @@ module ond_checker
   rob_id_t [NumStreams-1:0]               capture_id;
   coef_t   [NumStreams-1:0]               capture_value;
   logic                                   tap_poison;
+  logic                                   tap_poison_pending;
 
   ond_chk_bind #(
       .NumGroups (NumGroups),
@@ -264,7 +274,8 @@ module ond_checker
       .capture_valid_o  (capture_valid),
       .capture_id_o     (capture_id),
       .capture_value_o  (capture_value),
-      .poison_o         (tap_poison)
+      .poison_o         (tap_poison),
+      .poison_pending_o (tap_poison_pending)
   );
 
   // LANE GROUPS AND COMBINE
@@ -402,42 +413,64 @@ module ond_checker
   logic     shadow_busy;
   logic     mismatch;
 
-  assign head_op    = rob_q[rob_head_q].op;
-  assign head_dst   = rob_q[rob_head_q].dst;
-  assign head_a     = rob_q[rob_head_q].a;
-  assign head_b     = rob_q[rob_head_q].b;
+  assign head_op = rob_q[rob_head_q].op;
+  assign head_dst = rob_q[rob_head_q].dst;
+  assign head_a = rob_q[rob_head_q].a;
+  assign head_b = rob_q[rob_head_q].b;
   assign head_value = rob_q[rob_head_q].value;
-  assign head_done  = rob_q[rob_head_q].done;
+  assign head_done = rob_q[rob_head_q].done;
   assign head_valid = (rob_fill_q != '0) && (!is_stream(head_op) || head_done);
 
   ond_chk_shadow u_shadow (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush),
-      .p_i        (mul_p_q[CopyShadow]),
-      .p_inv_neg_i(mul_p_inv_neg_q[CopyShadow]),
-      .op_valid_i (head_valid),
-      .op_i       (head_op),
-      .dst_i      (head_dst),
-      .a_i        (head_a),
-      .b_i        (head_b),
-      .value_i    (head_value),
-      .start_ok_i (entropy_valid_q && !setup_busy),
-      .op_done_o  (retire),
-      .start_o    (job_start),
-      .mismatch_o (mismatch),
-      .busy_o     (shadow_busy)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .p_i         (mul_p_q[CopyShadow]),
+      .p_inv_neg_i (mul_p_inv_neg_q[CopyShadow]),
+      .op_present_i(rob_fill_q != '0),
+      .op_valid_i  (head_valid),
+      .op_i        (head_op),
+      .dst_i       (head_dst),
+      .a_i         (head_a),
+      .b_i         (head_b),
+      .value_i     (head_value),
+      .start_ok_i  (entropy_valid_q && !setup_busy),
+      .op_done_o   (retire),
+      .start_o     (job_start),
+      .mismatch_o  (mismatch),
+      .busy_o      (shadow_busy)
   );
 
-  assign idle_o = active_q && (rob_fill_q == '0) && !setup_busy && !shadow_busy;
+  // A job start with no word held and none offered
+  assign entropy_wait_o = (rob_fill_q != '0) && (head_op == ChkStart) && !entropy_valid_q
+                          && !entropy_valid_i;
 
   // DETECTORS
+  // A bad table word can arrive before the job is accepted, because ChkStart
+  // may retire while the sequencer is still idle. It is held until the clear
+  // and charged to the job that runs on those powers of r.
+  logic       setup_fault_q;
+  logic       check_fired;
   logic [7:1] fired;
+  logic [7:1] fired_q;
+  logic [7:1] job_fired;
+  logic       charge_job;
   logic       early_stream;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_fault_q <= 1'b0;
+    end else if (flush) begin
+      setup_fault_q <= 1'b0;
+    end else if (setup_poison) begin
+      setup_fault_q <= 1'b1;
+    end
+  end
+
   assign early_stream = (group_in_first != '0) && !setup_ready;
+  assign check_fired = mismatch || tap_poison || early_stream;
   assign fired = {
-    mismatch || tap_poison || setup_poison || early_stream,
+    check_fired,
     det_dma_i,
     det_parity_i,
     det_counter_i,
@@ -445,6 +478,12 @@ module ond_checker
     det_twiddle_ecc_i,
     det_scratch_ecc_i
   };
+  assign job_fired = fired | {setup_poison || setup_fault_q, 6'b0};
+
+  // A detection in the cycle of the clear comes after the job's result was
+  // decided, so it is counted like one outside a job rather than carried
+  // into the next job.
+  assign charge_job = job_active_i && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,22 +492,51 @@ module ond_checker
     end else if (clear_i) begin
       abort_o    <= 1'b0;
       detector_o <= DetNone;
-    end else if (!abort_o && (fired != '0)) begin
+    end else if (charge_job && !abort_o && (job_fired != '0)) begin
       abort_o <= 1'b1;
       for (int code = 7; code >= 1; code--) begin
-        if (fired[code]) begin
+        if (job_fired[code]) begin
           detector_o <= detector_e'(code);
         end
       end
     end
   end
 
+  // One count per detector that goes high, so a level held for several
+  // cycles is one event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_q      <= '0;
+      idle_fault_o <= 1'b0;
+    end else begin
+      fired_q      <= fired;
+      idle_fault_o <= !charge_job && ((fired & ~fired_q) != '0);
+    end
+  end
+
+  // IDLE
+  // Idle also waits for a detection still on its way to abort_o, so that a
+  // job is never seen finished and clean one cycle before its abort rises.
+  logic check_pending;
+
+  assign check_pending = tap_poison_pending || ((check_fired || (job_active_i && job_fired[7]))
+                                                && !abort_o);
+  assign idle_o = active_q && (rob_fill_q == '0) && !setup_busy && !shadow_busy && !check_pending;
+
   // ASSERTIONS
   `OND_ASSERT(CheckerPowersReady, (group_in_first != '0) |-> setup_ready)
   `OND_ASSERT(CheckerNoStartWhileBusy, job_start |-> (group_busy == '0) && !combine_busy)
   `OND_ASSERT(CheckerRecordsBounded, rob_fill_q <= (RobIdWidth + 1)'(RobDepth))
   `OND_ASSERT_HANDSHAKE(CheckerEntropyHandshake, entropy_valid_i, entropy_ready_o, entropy_data_i)
-  `OND_ASSERT_KNOWN(CheckerAbortKnown, 1'b1, {abort_o, detector_o, idle_o, cmd_ready_o})
+  `OND_ASSERT(CheckerStoreOnWritePort,
+              (accept && is_store(cmd_i.op
+              )) |-> (cmd_i.port == TapPortWrite) && (cmd_i.halves == 2'b01))
+  `OND_ASSERT(CheckerNoAbortOutsideJob, !job_active_i |=> !$rose(abort_o))
+  `OND_ASSERT(CheckerClearWins, clear_i |=> !abort_o)
+  `OND_ASSERT(CheckerIdleFaultNoAbort, idle_fault_o |-> !$rose(abort_o))
+  `OND_ASSERT(CheckerEntropyWait, entropy_wait_o |-> !entropy_valid_i && !idle_o)
+  `OND_ASSERT_KNOWN(CheckerAbortKnown, 1'b1, {abort_o, detector_o, idle_o, cmd_ready_o,
+                                              idle_fault_o, entropy_wait_o})
   `OND_ASSERT_KNOWN(CheckerCmdKnown, cmd_valid_i, cmd_i)
 
 endmodule

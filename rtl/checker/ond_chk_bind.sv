@@ -44,7 +44,8 @@ module ond_chk_bind
     output logic      [NumStreams-1:0]               capture_valid_o,
     output logic      [NumStreams-1:0][ IdWidth-1:0] capture_id_o,
     output coef_t     [NumStreams-1:0]               capture_value_o,
-    output logic                                     poison_o
+    output logic                                     poison_o,
+    output logic                                     poison_pending_o    // poison_o next cycle
 );
 
   localparam int unsigned NumPorts = 2;
@@ -403,6 +404,7 @@ module ond_chk_bind
   assign group_id_o        = group_in_id;
   assign group_layer_low_o = group_in_layer_low;
   assign poison_o          = poison_line_q[1];
+  assign poison_pending_o  = poison_line_q[0];
 
   // PROTOCOL CHECKS
   // A tap that no stream expects, a stream of the wrong length or kind, a

@@ -10,13 +10,14 @@ module ond_chk_shadow
     input  coef_t    p_i,
     input  coef_t    p_inv_neg_i,
     // oldest command, with its stream result where it has one
+    input  logic     op_present_i,  // oldest command, stream perhaps unfinished
     input  logic     op_valid_i,
     input  chk_op_e  op_i,
     input  slot_id_t dst_i,
     input  slot_id_t a_i,
     input  slot_id_t b_i,
     input  coef_t    value_i,
-    input  logic     start_ok_i,   // entropy word and table port free
+    input  logic     start_ok_i,    // entropy word and table port free
     output logic     op_done_o,
     output logic     start_o,
     output logic     mismatch_o,
@@ -60,8 +61,12 @@ module ond_chk_shadow
 
   // COMMAND CLASSES
   logic arithmetic;
+  logic store_op;
   logic fast_done;
   logic alu_start;
+  logic scale_start;
+
+  assign store_op = (op_i == ChkStoreEval) || (op_i == ChkStoreCapture);
 
   always_comb begin
     arithmetic = 1'b0;
@@ -72,36 +77,47 @@ module ond_chk_shadow
   end
 
   // ARITHMETIC UNIT
-  logic                      alu_busy_q;
-  chk_op_e                   alu_op_q;
-  slot_id_t                  alu_dst_q;
-  coef_t                     alu_a_q;
-  coef_t                     alu_b_q;
-  coef_t                     alu_d_q;
-  coef_t                     mul_a_q;  // multiplier copies of a and b
-  coef_t                     mul_b_q;
-  logic                      alu_first_q;
-  logic     [MulLatency-1:0] mul_line_q;
-  logic                      alu_finish;
-  coef_t                     alu_result;
-  logic                      result_valid_q;
-  slot_id_t                  result_dst_q;
-  coef_t                     result_q;
-  coef_t                     product;
-  logic                      product_valid;
-  coef_t                     unused_quotient;
-  logic                      unused_reduced;
-  logic                      unused_low_nonzero;
+  logic                          alu_busy_q;
+  chk_op_e                       alu_op_q;
+  slot_id_t                      alu_dst_q;
+  coef_t                         alu_a_q;
+  coef_t                         alu_b_q;
+  coef_t                         alu_d_q;
+  mul_operand_t                  mul_a_q;  // one copy per partial product
+  mul_operand_t                  mul_b_q;
+  logic                          alu_first_q;
+  logic         [MulLatency-1:0] mul_line_q;
+  logic                          alu_finish;
+  coef_t                         alu_result;
+  logic                          result_valid_q;
+  slot_id_t                      result_dst_q;
+  coef_t                         result_q;
+  coef_t                         product;
+  logic                          product_valid;
+  coef_t                         unused_quotient;
+  logic                          unused_reduced;
+  logic                          unused_low_nonzero;
+
+  logic                          scale_first_q;
+  logic         [MulLatency-1:0] scale_line_q;
+  logic                          scale_valid_q;
+  coef_t                         scale_q;
 
   assign alu_start = op_valid_i && !alu_busy_q && arithmetic;
-  assign fast_done = op_valid_i && !alu_busy_q && !arithmetic && (op_i != ChkStart || start_ok_i);
+  assign fast_done = op_valid_i && !alu_busy_q && !arithmetic && (op_i != ChkStart || start_ok_i)
+                     && (!store_op || scale_valid_q);
+
+  // A store compare has its shadow scaled as soon as it is the oldest
+  // command, so the product is ready long before its stream result
+  assign scale_start = op_present_i && store_op && !alu_busy_q && !scale_first_q
+                       && (scale_line_q == '0) && !scale_valid_q;
 
   ond_mont_mul u_mul (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .valid_i      (alu_first_q && (alu_op_q == ChkMul || alu_op_q == ChkMac)),
-      .a_i          (mul_operand(mul_a_q)),
-      .b_i          (mul_operand(mul_b_q)),
+      .valid_i      ((alu_first_q && (alu_op_q == ChkMul || alu_op_q == ChkMac)) || scale_first_q),
+      .a_i          (mul_a_q),
+      .b_i          (mul_b_q),
       .p_i          (p_i),
       .p_inv_neg_i  (p_inv_neg_i),
       .valid_o      (product_valid),
@@ -113,9 +129,34 @@ module ond_chk_shadow
 
   // Multiplier operands, without reset so that synthesis can size them
   always_ff @(posedge clk_i) begin
-    if (alu_start) begin
-      mul_a_q <= shadow_view[a_i];
-      mul_b_q <= shadow_view[b_i];
+    if (alu_start || scale_start) begin
+      mul_a_q <= mul_operand(shadow_view[a_i]);
+      mul_b_q <= mul_operand(scale_start ? coef_t'(1) : shadow_view[b_i]);
+    end
+  end
+
+  // STORE SCALE
+  // The shadow is in Montgomery form (V R) and a converted stream evaluates
+  // to V, so the shadow is taken through a Montgomery product by 1.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_first_q <= 1'b0;
+      scale_line_q  <= '0;
+      scale_valid_q <= 1'b0;
+      scale_q       <= '0;
+    end else if (flush_i) begin
+      scale_first_q <= 1'b0;
+      scale_line_q  <= '0;
+      scale_valid_q <= 1'b0;
+    end else begin
+      scale_first_q <= scale_start;
+      scale_line_q  <= {scale_line_q[MulLatency-2:0], scale_first_q};
+      if (scale_line_q[MulLatency-1]) begin
+        scale_valid_q <= 1'b1;
+        scale_q       <= product;
+      end else if (fast_done && store_op) begin
+        scale_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -232,6 +273,9 @@ module ond_chk_shadow
           ChkCompareEval, ChkCompareCapture: begin
             mismatch_o <= !known_view[a_i] || (shadow_view[a_i] != value_i);
           end
+          ChkStoreEval, ChkStoreCapture: begin
+            mismatch_o <= !known_view[a_i] || (scale_q != value_i);
+          end
           default: ;
         endcase
       end
@@ -242,7 +286,7 @@ module ond_chk_shadow
   logic reads_a;
   logic reads_b;
 
-  assign reads_a = op_valid_i && (arithmetic || op_i == ChkCompareEval
+  assign reads_a = op_valid_i && (arithmetic || store_op || op_i == ChkCompareEval
                                   || op_i == ChkCompareCapture);
   assign reads_b = op_valid_i && (op_i == ChkMul || op_i == ChkMac || op_i == ChkAdd
                                   || op_i == ChkSub);
@@ -256,6 +300,10 @@ module ond_chk_shadow
   `OND_ASSERT(ShadowKnownB, (reads_b && !alu_busy_q) |-> known_view[b_i])
   `OND_ASSERT(ShadowKnownAcc, (op_valid_i && op_i == ChkMac && !alu_busy_q) |-> known_view[dst_i])
   `OND_ASSERT(ShadowProductAligned, mul_line_q[MulLatency-1] |-> product_valid)
+  `OND_ASSERT(ShadowScaleAligned, scale_line_q[MulLatency-1] |-> product_valid)
+  `OND_ASSERT(ShadowScaleAlone, scale_first_q |-> !alu_first_q && (mul_line_q == '0))
+  `OND_ASSERT(ShadowStoreScaled, (fast_done && store_op) |-> scale_valid_q)
+  `OND_ASSERT(ShadowValidIsPresent, op_valid_i |-> op_present_i)
   `OND_ASSERT_KNOWN(ShadowDoneKnown, 1'b1, op_done_o)
 
 endmodule

@@ -544,6 +544,10 @@ module ond_top
       .rst_ni            (rst_ni),
       .entropy_valid_i   (entropy_valid_i),
       .entropy_ready_o   (entropy_ready_o),
+      // verilator lint_off PINCONNECTEMPTY
+      // Not taken by the sequencer and the host yet
+      .entropy_wait_o    (),
+      // verilator lint_on PINCONNECTEMPTY
       .entropy_data_i    (entropy_data_i),
       .cmd_valid_i       (chk_cmd_valid),
       .cmd_ready_o       (chk_cmd_ready),
@@ -571,8 +575,13 @@ module ond_top
       .det_counter_i     (sp_err_counter || tw_err_counter || lane_err_counter || seq_err_counter),
       .det_parity_i      (seq_err_parity),
       .det_dma_i         (dma_err_dup),
+      .job_active_i      (1'b1),
       .abort_o           (chk_abort),
       .detector_o        (chk_detector),
+      // verilator lint_off PINCONNECTEMPTY
+      // Not taken by the sequencer and the host yet
+      .idle_fault_o      (),
+      // verilator lint_on PINCONNECTEMPTY
       .clear_i           (chk_clear)
   );
 
