@@ -46,6 +46,8 @@ module tb_checker;
   // DEVICE UNDER TEST
   logic                            entropy_valid;
   logic                            entropy_ready;
+  logic                            entropy_wait;
+  logic                            entropy_hold;
   logic         [EntropyWidth-1:0] entropy_data;
   logic                            cmd_valid;
   logic                            cmd_ready;
@@ -71,12 +73,15 @@ module tb_checker;
   logic                            abort;
   detector_e                       detector;
   logic                            clear;
+  logic                            job_active;
+  logic                            idle_fault;
 
   ond_checker u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .entropy_valid_i   (entropy_valid),
       .entropy_ready_o   (entropy_ready),
+      .entropy_wait_o    (entropy_wait),
       .entropy_data_i    (entropy_data),
       .cmd_valid_i       (cmd_valid),
       .cmd_ready_o       (cmd_ready),
@@ -104,8 +109,10 @@ module tb_checker;
       .det_counter_i     (det[3]),
       .det_parity_i      (det[4]),
       .det_dma_i         (det[5]),
+      .job_active_i      (job_active),
       .abort_o           (abort),
       .detector_o        (detector),
+      .idle_fault_o      (idle_fault),
       .clear_i           (clear)
   );
 
@@ -269,9 +276,28 @@ module tb_checker;
       if (entropy_valid && entropy_ready) begin
         entropy_taken.push_back(entropy_data);
         entropy_valid <= 1'b0;
-      end else if (!entropy_valid && ($urandom() % 4) == 0) begin
+      end else if (!entropy_valid && !entropy_hold && ($urandom() % 4) == 0) begin
         entropy_valid <= 1'b1;
         entropy_data  <= $urandom();
+      end
+    end
+  end
+
+  // OUTPUT MONITORS
+  int idle_faults;
+  int entropy_wait_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (idle_fault) begin
+        idle_faults++;
+      end
+      if (entropy_wait) begin
+        entropy_wait_cycles++;
+        if (entropy_valid) begin
+          failed++;
+          $display("FAIL entropy wait with a word offered (cycle %0d)", cycle);
+        end
       end
     end
   end
@@ -404,6 +430,32 @@ module tb_checker;
         beat.data1[lane] = operand(values[2*butterfly+1]);
       end
       push_beat(port, beat);
+    end
+  endfunction
+
+  // A STORE pass over an NTT slot: values on data 0 at pos0, in natural or
+  // bit-reversed order, junk on data 1
+  function automatic void push_store_capture(u64_t values[], bit reversed);
+    int groups;
+    groups = n / NumLanes;
+    for (int group = 0; group < groups; group++) begin
+      beat_t beat;
+      beat = '0;
+      beat.tap.kind = TapCapture;
+      beat.tap.last = (group == groups - 1);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        int position;
+        position = group * NumLanes + lane;
+        if (reversed) begin
+          position = reverse_bits(position, log_n);
+        end
+        beat.tap.lane_en[lane] = 1'b1;
+        beat.tap.pos0[lane]    = pos_t'(position);
+        beat.tap.pos1[lane]    = pos_t'($urandom() % n);
+        beat.data0[lane]       = operand(values[position]);
+        beat.data1[lane]       = operand({$urandom(), $urandom()} % p);
+      end
+      push_beat(TapPortWrite, beat);
     end
   endfunction
 
@@ -747,6 +799,83 @@ module tb_checker;
     end
   endtask
 
+  // Store compares: the STORE pass carries coefficients converted out of
+  // Montgomery form, while the shadows stay in Montgomery form
+  task automatic job_store();
+    u64_t  value_a;
+    u64_t  normal_image[];
+    int    position;
+    string name;
+    name = $sformatf("p=%0d n=%0d store", p, n);
+
+    // COEF slot, clean
+    start_job();
+    random_poly(poly_a);
+    to_mont_poly(poly_a, mont_a);
+    send(ChkEval, TapPortRead, 2'b01, 0, 0, 0);
+    push_natural(TapPortRead, mont_a, mont_a, 1'b1, 1'b0, 0);
+    send(ChkStoreEval, TapPortWrite, 2'b01, 0, 0, 0);
+    push_natural(TapPortWrite, poly_a, poly_a, 1'b1, 1'b0, 0);
+    measure(TapPortWrite, 1'b0, {name, " eval"});
+    end_job(1'b0, DetNone, {name, " eval"});
+
+    // COEF slot, one coefficient wrong
+    start_job();
+    random_poly(poly_a);
+    to_mont_poly(poly_a, mont_a);
+    send(ChkEval, TapPortRead, 2'b01, 0, 3, 0);
+    push_natural(TapPortRead, mont_a, mont_a, 1'b1, 1'b0, 0);
+    position = $urandom() % n;
+    poly_a[position] = (poly_a[position] + 1 + u64_t'($urandom()) % (p - 1)) % p;
+    send(ChkStoreEval, TapPortWrite, 2'b01, 0, 3, 0);
+    push_natural(TapPortWrite, poly_a, poly_a, 1'b1, 1'b0, 0);
+    measure(TapPortWrite, 1'b1, {name, " eval corrupted coefficient"});
+    end_job(1'b1, DetCheck, {name, " eval corrupted coefficient"});
+
+    // COEF slot stored without the conversion: the scaling must not match
+    start_job();
+    random_poly(poly_a);
+    to_mont_poly(poly_a, mont_a);
+    send(ChkEval, TapPortRead, 2'b01, 0, 1, 0);
+    push_natural(TapPortRead, mont_a, mont_a, 1'b1, 1'b0, 0);
+    send(ChkStoreEval, TapPortWrite, 2'b01, 0, 1, 0);
+    push_natural(TapPortWrite, mont_a, mont_a, 1'b1, 1'b0, 0);
+    measure(TapPortWrite, 1'b1, {name, " eval unconverted"});
+    end_job(1'b1, DetCheck, {name, " eval unconverted"});
+
+    // NTT slot in both orders, then a change away from brv(t), then at it
+    for (int reversed = 0; reversed < 2; reversed++) begin
+      string order;
+      order = (reversed != 0) ? " bit-reversed" : " natural";
+      start_job();
+      value_a = {$urandom(), $urandom()} % p;
+      send(ChkCapture, TapPortWrite, 2'b11, 0, 2, 0);
+      ntt_image(value_a, image);
+      push_pairs(TapPortWrite, image);
+      normal_image = new[n];
+      for (int index = 0; index < n; index++) begin
+        normal_image[index] = {$urandom(), $urandom()} % p;
+      end
+      normal_image[reverse_bits(secret, log_n)] = value_a;
+      send(ChkStoreCapture, TapPortWrite, 2'b01, 0, 2, 0);
+      push_store_capture(normal_image, reversed != 0);
+      measure(TapPortWrite, 1'b0, {name, order, " capture"});
+      position = (reverse_bits(secret, log_n) + 1 + $urandom() % (n - 1)) % n;
+      normal_image[position] = (normal_image[position] + 1) % p;
+      send(ChkStoreCapture, TapPortWrite, 2'b01, 0, 2, 0);
+      push_store_capture(normal_image, reversed != 0);
+      wait_taps();
+      wait_idle(100, {name, order, " capture change away from brv(t)"});
+      check(!abort, {name, order, ": change away from brv(t) passes"});
+      position = reverse_bits(secret, log_n);
+      normal_image[position] = (normal_image[position] + 1) % p;
+      send(ChkStoreCapture, TapPortWrite, 2'b01, 0, 2, 0);
+      push_store_capture(normal_image, reversed != 0);
+      measure(TapPortWrite, 1'b1, {name, order, " corrupted capture"});
+      end_job(1'b1, DetCheck, {name, order, " corrupted capture"});
+    end
+  endtask
+
   // Detector inputs: each code, first one kept, lowest code on a tie
   task automatic job_detectors();
     string name;
@@ -817,6 +946,153 @@ module tb_checker;
     end_job(1'b0, DetNone, {name, " job after clear"});
   endtask
 
+  // Detections outside a job are counted and fail no job. One in the last
+  // cycles of a job stays with that job and is gone after its clear.
+  int expected_idle_faults;
+
+  task automatic clean_job(string what);
+    start_job();
+    random_poly(poly_a);
+    to_mont_poly(poly_a, mont_a);
+    send(ChkEval, TapPortRead, 2'b01, 0, 0, 0);
+    push_natural(TapPortRead, mont_a, mont_a, 1'b1, 1'b0, 0);
+    send(ChkCompareCapture, TapPortWrite, 2'b11, 0, 0, 0);
+    ntt_image(evaluate(poly_a, r_normal), image);
+    push_pairs(TapPortWrite, image);
+    wait_taps();
+    end_job(1'b0, DetNone, what);
+  endtask
+
+  task automatic expect_idle_faults(int added, string what);
+    repeat (3) @(posedge clk);
+    expected_idle_faults += added;
+    check(idle_faults == expected_idle_faults, $sformatf(
+          "%s: %0d idle faults expected %0d", what, idle_faults, expected_idle_faults));
+    check(!abort, {what, ": no abort"});
+  endtask
+
+  task automatic job_idle_faults();
+    int    position;
+    string name;
+    name = "outside a job";
+
+    // every detector input alone, one cycle each
+    job_active <= 1'b0;
+    for (int input_index = 0; input_index < 6; input_index++) begin
+      det <= 6'(1 << input_index);
+      @(posedge clk);
+      det <= '0;
+      expect_idle_faults(1, $sformatf("%s input %0d", name, input_index));
+    end
+
+    // a level held for four cycles is one event, two inputs at once are one
+    det <= 6'b000100;
+    repeat (4) @(posedge clk);
+    det <= 6'b100001;
+    @(posedge clk);
+    det <= '0;
+    expect_idle_faults(2, {name, " held level"});
+
+    // a tap that no stream expects, an internal check
+    $assertoff(0, u_dut.u_bind);
+    random_poly(poly_a);
+    to_mont_poly(poly_a, mont_a);
+    push_natural(TapPortWrite, mont_a, mont_a, 1'b1, 1'b0, 0);
+    wait_taps();
+    repeat (4) @(posedge clk);
+    $asserton(0, u_dut.u_bind);
+    expect_idle_faults(1, {name, " orphan tap"});
+    job_active <= 1'b1;
+    clean_job({name, " next job"});
+
+    // a detection in the cycle of the clear is counted, not kept
+    start_job();
+    det <= 6'b001000;
+    @(posedge clk);
+    det <= '0;
+    @(posedge clk);
+    check(abort && detector == DetCounter, {name, ": counter code in the job"});
+    det   <= 6'b000010;
+    clear <= 1'b1;
+    @(posedge clk);
+    det <= '0;
+    clear <= 1'b0;
+    job_active <= 1'b0;
+    expect_idle_faults(1, {name, " detection with the clear"});
+    job_active <= 1'b1;
+    clean_job({name, " job after the clear"});
+
+    // a compare that fails as the job's last check: abort is up by the
+    // first cycle the checker reports idle
+    start_job();
+    random_poly(poly_a);
+    to_mont_poly(poly_a, mont_a);
+    send(ChkEval, TapPortRead, 2'b01, 0, 0, 0);
+    push_natural(TapPortRead, mont_a, mont_a, 1'b1, 1'b0, 0);
+    position = $urandom() % n;
+    mont_a[position] = (mont_a[position] + 1) % p;
+    send(ChkCompareEval, TapPortWrite, 2'b01, 0, 0, 0);
+    push_natural(TapPortWrite, mont_a, mont_a, 1'b1, 1'b0, 0);
+    wait_taps();
+    @(posedge clk);
+    while (!idle) begin
+      @(posedge clk);
+    end
+    check(abort && detector == DetCheck, {name, ": abort up when idle after a failed compare"});
+    clear <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    job_active <= 1'b0;
+    expect_idle_faults(0, {name, " failed last compare"});
+    job_active <= 1'b1;
+    clean_job({name, " job after the failed compare"});
+  endtask
+
+  // The checker waits on the entropy port only when a job start has no word
+  task automatic job_entropy_wait();
+    string name;
+    int    waited;
+    name = "entropy wait";
+
+    // a start with a word already held does not wait
+    while (entropy_ready) begin
+      @(posedge clk);
+    end
+    waited = entropy_wait_cycles;
+    start_job();
+    check(entropy_wait_cycles == waited, {name, ": no wait with a word held"});
+    end_job(1'b0, DetNone, {name, " held word"});
+
+    // with the port dry, the next start waits until a word comes
+    entropy_hold = 1'b1;
+    for (int attempt = 0; attempt < 3 && (entropy_valid || !entropy_ready); attempt++) begin
+      start_job();
+      end_job(1'b0, DetNone, {name, " draining"});
+    end
+    check(!entropy_valid && entropy_ready, {name, ": port drained"});
+    waited = entropy_wait_cycles;
+    send(ChkStart, TapPortRead, 2'b00, 0, 0, 0);
+    repeat (50) @(posedge clk);
+    check(entropy_wait && !idle, {name, ": start waits on the port"});
+    check(entropy_wait_cycles - waited >= 49, $sformatf(
+          "%s: %0d wait cycles", name, entropy_wait_cycles - waited));
+    entropy_hold = 1'b0;
+    wait_idle(400, {name, " start after the word"});
+    check(!entropy_wait, {name, ": wait drops with the word"});
+    secret = int'(entropy_taken[starts] & ((1 << log_n) - 1));
+    starts++;
+    r_normal = pow_mod(psi, u64_t'(2 * secret + 1));
+    random_poly(poly_a);
+    to_mont_poly(poly_a, mont_a);
+    send(ChkEval, TapPortRead, 2'b01, 0, 0, 0);
+    push_natural(TapPortRead, mont_a, mont_a, 1'b1, 1'b0, 0);
+    send(ChkCompareCapture, TapPortWrite, 2'b11, 0, 0, 0);
+    ntt_image(evaluate(poly_a, r_normal), image);
+    push_pairs(TapPortWrite, image);
+    wait_taps();
+    end_job(1'b0, DetNone, {name, " job after the wait"});
+  endtask
+
   // MAIN
   initial begin
     u64_t primes[$];
@@ -832,6 +1108,11 @@ module tb_checker;
     cmd = '0;
     clear = 1'b0;
     det = '0;
+    job_active = 1'b1;
+    entropy_hold = 1'b0;
+    idle_faults = 0;
+    expected_idle_faults = 0;
+    entropy_wait_cycles = 0;
     set = 1'b1;
     p_port = '0;
     p_inv_neg_port = '0;
@@ -867,8 +1148,11 @@ module tb_checker;
       job_arithmetic();
       job_queued_passes();
       job_faults();
+      job_store();
     end
     job_detectors();
+    job_idle_faults();
+    job_entropy_wait();
 
     // mid-traffic reset, then a clean job
     start_job();
@@ -887,6 +1171,8 @@ module tb_checker;
     rst_n <= 1'b1;
     job_eval_capture();
 
+    check(idle_faults == expected_idle_faults, $sformatf(
+          "%0d idle faults in all, expected %0d", idle_faults, expected_idle_faults));
     $display("%0d table reads", table_reads);
     if (failed != 0) begin
       $error("checker unit test failed");
