@@ -140,8 +140,44 @@ of their port and halves in order and end on a tap marked last. ChkEval
 evaluates a COEF stream at r, ChkCapture takes NTT position brv(t), the
 compare forms check a result against the shadow, and ChkCopy, ChkMul,
 ChkMac, ChkAdd and ChkSub carry the shadows through the commands. The
-sequencer waits for the checker to be idle before any STORE and before a
+sequencer waits for the checker to be idle before the commit and before a
 success result. The first detector of a job raises abort with its code.
+
+Every STORE is compared before it can be committed. Ahead of the STORE pass
+the sequencer sends ChkStoreEval for a COEF source or ChkStoreCapture for an
+NTT source, bound to half 0 of the write port, where the coefficients have
+already left Montgomery form. The same Horner lanes then give the value at r
+in normal form, and the capture at brv(t) is a normal-form coefficient as
+well, while the shadow holds the value in Montgomery form. We take the shadow
+through a Montgomery product by 1 and compare the two exactly. The product is
+started as soon as the store command is the oldest one in the checker, so in
+a normal pass it is ready long before the stream result and costs no cycles.
+For an NTT source the write-port taps carry the slot position of each output
+in pos0, so the capture works for either ORDER of the STORE.
+
+A detection is charged to the job whose data it touched:
+
+- The sequencer holds job_active_i high from the job accept to its result. A
+  detector that fires while it is low, or in the cycle of the clear that
+  comes with the result, pulses idle_fault_o (counted in IDLE_FAULT_COUNT)
+  and leaves abort_o low, so no later job fails for it. A detector held high
+  for several cycles counts once.
+- A bad table word read for the powers of r is the exception. The checker is
+  prepared ahead, so this read can come before the job is accepted. The fault
+  is held until the clear and aborts the job that would run on those powers.
+- idle_o stays low while a detection is still on its way to abort_o (a
+  compare that has just retired, or tap poison in its two-cycle pipeline).
+  A job is therefore never seen finished and clean one cycle before its abort
+  rises, and the clear at the result leaves nothing pending.
+
+entropy_wait_o is high while the oldest command is ChkStart, no entropy word
+is held and the port offers none. The progress watchdog pauses on it.
+
+Every multiplier of the checker (Horner lanes, combine and shadow unit) takes
+its operands from four registers, one per 16x16 partial product, so that no
+register drives the whole first stage. The copies carry no residue. A flip in
+any of them either leaves the product unchanged or changes it by a nonzero
+amount mod p, which can only make a later compare fail.
 
 A few rules keep the checker's lanes and streams in step with the passes:
 
