@@ -197,17 +197,11 @@ module ond_top
   logic                            chk_clear;
   logic                            seq_err_parity;
   logic                            seq_err_counter;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            seq_job_active;  // for the checker's job window
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            seq_job_active;
   logic                            chk_entropy_wait;
+  logic                            chk_idle_fault;
+  logic                            dma_desc_fault;
   logic         [            15:0] progress_limit;
-
-  // The checker and the register file do not yet have these ports. Until
-  // they do, the watchdog runs at its reset limit and pauses while the
-  // checker asks for an entropy word that is not there.
-  assign progress_limit   = 16'(ProgressLimitReset);
-  assign chk_entropy_wait = entropy_ready_o && !entropy_valid_i;
 
   // REGISTER FILE AND RING MANAGER
   ond_host u_host (
@@ -237,7 +231,7 @@ module ond_top
       .desc_rsp_data_i (desc_rsp_data),
       .desc_rsp_last_i (desc_rsp_last),
       .desc_rsp_resp_i (desc_rsp_resp),
-      .desc_fault_i    (1'b0),
+      .desc_fault_i    (dma_desc_fault),
       .rec_req_valid_o (rec_req_valid),
       .rec_req_ready_i (rec_req_ready),
       .rec_req_addr_o  (rec_req_addr),
@@ -250,11 +244,8 @@ module ond_top
       .result_valid_i  (result_valid),
       .result_i        (result),
       .engine_idle_i   (seq_idle && dma_idle),
-      .idle_fault_i    (1'b0),
-      // The progress bound has no reader until the sequencer takes it
-      /* verilator lint_off PINCONNECTEMPTY */
-      .progress_limit_o(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .idle_fault_i    (chk_idle_fault),
+      .progress_limit_o(progress_limit),
       .irq_o           (irq_o)
   );
 
@@ -268,9 +259,6 @@ module ond_top
   logic         [             2:0] dma_commit_command;
   logic                            dma_progress;
   logic                            dma_bus_wait;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            dma_desc_fault;  // the ring manager has no port for it yet
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ond_dma u_dma (
       .clk_i           (clk_i),
@@ -594,10 +582,7 @@ module ond_top
       .rst_ni            (rst_ni),
       .entropy_valid_i   (entropy_valid_i),
       .entropy_ready_o   (entropy_ready_o),
-      // verilator lint_off PINCONNECTEMPTY
-      // Not taken by the sequencer and the host yet
-      .entropy_wait_o    (),
-      // verilator lint_on PINCONNECTEMPTY
+      .entropy_wait_o    (chk_entropy_wait),
       .entropy_data_i    (entropy_data_i),
       .cmd_valid_i       (chk_cmd_valid),
       .cmd_ready_o       (chk_cmd_ready),
@@ -625,13 +610,10 @@ module ond_top
       .det_counter_i     (sp_err_counter || tw_err_counter || lane_err_counter || seq_err_counter),
       .det_parity_i      (seq_err_parity),
       .det_dma_i         (dma_err_dup),
-      .job_active_i      (1'b1),
+      .job_active_i      (seq_job_active),
       .abort_o           (chk_abort),
       .detector_o        (chk_detector),
-      // verilator lint_off PINCONNECTEMPTY
-      // Not taken by the sequencer and the host yet
-      .idle_fault_o      (),
-      // verilator lint_on PINCONNECTEMPTY
+      .idle_fault_o      (chk_idle_fault),
       .clear_i           (chk_clear)
   );
 
