@@ -2,58 +2,58 @@
 module ond_seq_account
   import ond_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // job state
-    input  logic                           accept_i,
-    input  logic                           active_i,
-    input  logic                           check_stage_i,
-    input  logic                           error_window_i,      // states that take an error
-    input  logic                           recovering_i,
-    input  logic                           result_i,            // result state
-    input  logic                           finish_i,            // result given this cycle
+    input logic accept_i,
+    input logic active_i,
+    input logic check_stage_i,
+    input logic error_window_i,  // states that take an error
+    input logic recovering_i,
+    input logic result_i,  // result state
+    input logic finish_i,  // result given this cycle
     // error sources
-    input  error_e                         check_error_i,
-    input  logic         [            2:0] check_index_i,
-    input  logic                           chk_abort_i,
-    input  detector_e                      chk_detector_i,
-    input  logic                           xfer_done_i,
-    input  xfer_status_e                   xfer_status_i,
-    input  logic                           xfer_pending_i,
-    input  logic         [            2:0] xfer_index_i,
-    input  logic         [            2:0] exec_index_i,
-    input  logic                           err_parity_i,
-    input  logic                           param_fail_i,
-    input  logic                           tag_check_i,         // plan of the next command
-    input  error_e                         tag_error_i,
-    input  logic         [            2:0] prep_index_i,
-    input  logic                           scan_fail_i,
-    input  logic         [            2:0] scan_index_i,
-    input  logic                           commit_done_i,
-    input  xfer_status_e                   commit_status_i,
-    input  logic                           commit_partial_i,
-    input  logic         [            2:0] commit_command_i,
-    input  logic                           committed_i,
-    input  logic                           err_progress_i,
-    output logic                           err_event_o,
-    output logic                           stop_o,              // err_event_o less tag errors
+    input error_e check_error_i,
+    input logic [2:0] check_index_i,
+    input logic chk_abort_i,
+    input detector_e chk_detector_i,
+    input logic xfer_done_i,
+    input xfer_status_e xfer_status_i,
+    input logic xfer_pending_i,
+    input logic [2:0] xfer_index_i,
+    input logic [2:0] exec_index_i,
+    input logic err_parity_i,
+    input logic param_fail_i,
+    input logic tag_check_i,  // plan of the next command
+    input error_e tag_error_i,
+    input logic [2:0] prep_index_i,
+    input logic scan_fail_i,
+    input logic [2:0] scan_index_i,
+    input logic commit_done_i,
+    input xfer_status_e commit_status_i,
+    input logic commit_partial_i,
+    input logic [2:0] commit_command_i,
+    input logic committed_i,
+    input logic err_progress_i,
+    output logic err_event_o,
+    output logic stop_o,  // err_event_o less the job and tag checks
     // slots, sets and ECC reports
-    input  logic         [            7:0] dst_mask_i,
-    input  logic         [    NumSets-1:0] param_sets_i,
-    input  logic         [            7:0] sp_ecc_slots_i,
-    input  logic         [    NumSets-1:0] tw_ecc_sets_i,
-    input  logic         [LogNumLanes+2:0] sp_ecc_corrected_i,
-    input  logic         [LogNumLanes+1:0] tw_ecc_corrected_i,
-    output logic         [            7:0] ecc_slots_o,
-    output logic         [    NumSets-1:0] ecc_sets_o,
-    output job_result_t                    result_o,
+    input logic [7:0] dst_mask_i,
+    input logic [NumSets-1:0] param_sets_i,
+    input logic [7:0] sp_ecc_slots_i,
+    input logic [NumSets-1:0] tw_ecc_sets_i,
+    input logic [LogNumLanes+2:0] sp_ecc_corrected_i,
+    input logic [LogNumLanes+1:0] tw_ecc_corrected_i,
+    output logic [7:0] ecc_slots_o,
+    output logic [NumSets-1:0] ecc_sets_o,
+    output job_result_t result_o,
     // recovery
-    output logic                           sp_scrub_valid_o,
-    output logic         [            7:0] sp_scrub_slots_o,
-    output logic                           flush_o,
-    output logic                           block_writes_o,
-    output logic                           dma_abort_o,
-    output logic                           drained_o
+    output logic sp_scrub_valid_o,
+    output logic [7:0] sp_scrub_slots_o,
+    output logic flush_o,
+    output logic block_writes_o,
+    output logic dma_abort_o,
+    output logic drained_o
 );
 
   `include "ond_assert.svh"
@@ -118,15 +118,10 @@ module ond_seq_account
 
   assign err_event_o = (event_error != ErrNone) && error_window_i;
 
-  always_comb begin
-    if (check_stage_i) begin
-      stop_o = (check_error_i != ErrNone);
-    end else begin
-      stop_o = scan_fail_i || chk_abort_i || (commit_error != ErrNone) || err_progress_i
-          || (xfer_error != ErrNone) || err_parity_i || param_fail_i;
-    end
-    stop_o = stop_o && error_window_i;
-  end
+  // No pass runs before the job's checks have passed, so the descriptor and
+  // range checks are left out of the stop that holds the address generators
+  assign stop_o = error_window_i && !check_stage_i && (chk_abort_i || (commit_error != ErrNone)
+      || err_progress_i || (xfer_error != ErrNone) || err_parity_i || param_fail_i);
 
   // A commit that ends cleanly in the cycle of a detection has written
   // every byte, so the record of that job is PARTIAL as well

@@ -875,8 +875,8 @@ module ond_seq_ctrl
 
   assign agen_flush_o   = flush;
   assign pg_abort_o     = flush;
-  // A slot tag error of the next command only needs the hold from the next
-  // cycle, so it is kept off this path
+  // Descriptor, range and slot tag errors only need the hold from the next
+  // cycle, so they are kept off this path
   assign agen_hold_o    = recovering || stop_event;
   assign store_enable_o = !sp_block_writes_o;
   assign credit_reset_o = (finish && recovering) || job_accept;

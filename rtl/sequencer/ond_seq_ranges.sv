@@ -27,10 +27,48 @@ module ond_seq_ranges
 
   typedef logic [EndWidth-1:0] end_t;
 
-  // FIRST STAGE
-  // The byte range and staging beats of the command are registered before
-  // any compare, because the end address is a full-width add.
-  logic [                 2:0] index_q;
+  // SELECT STAGE
+  // The command words are registered before the byte range is formed, and
+  // the range is registered before any compare, because the end address is
+  // a full-width add.
+  logic    [           2:0] index_q;
+  logic                     select_valid_q;
+  logic    [           2:0] select_index_q;
+  opcode_e                  select_opcode_q;
+  addr_t                    select_addr_q;
+  logic    [           5:0] select_width_q;
+  logic    [BytesWidth-1:0] select_bytes_q;
+  logic                     take;
+
+  assign take     = active_i && (index_q < count_i);
+  assign select_o = index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q         <= '0;
+      select_valid_q  <= 1'b0;
+      select_index_q  <= '0;
+      select_opcode_q <= OpInvalid;
+      select_addr_q   <= '0;
+      select_width_q  <= '0;
+      select_bytes_q  <= '0;
+    end else if (accept_i) begin
+      index_q        <= '0;
+      select_valid_q <= 1'b0;
+    end else begin
+      select_valid_q <= take;
+      if (take) begin
+        index_q         <= index_q + 3'd1;
+        select_index_q  <= index_q;
+        select_opcode_q <= opcode_i;
+        select_addr_q   <= addr_i;
+        select_width_q  <= width_i;
+        select_bytes_q  <= BytesWidth'(width_i) << (log_n_i - log_n_t'(3));
+      end
+    end
+  end
+
+  // RANGE STAGE
   logic                        first_valid_q;
   logic [                 2:0] first_index_q;
   logic                        first_load_q;
@@ -38,16 +76,9 @@ module ond_seq_ranges
   end_t                        first_start_q;
   end_t                        first_end_q;
   logic [StagingAddrWidth-1:0] first_beats_q;
-  logic                        take;
-  logic [      BytesWidth-1:0] bytes;
-
-  assign take     = active_i && (index_q < count_i);
-  assign select_o = index_q;
-  assign bytes    = BytesWidth'(width_i) << (log_n_i - log_n_t'(3));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q       <= '0;
       first_valid_q <= 1'b0;
       first_index_q <= '0;
       first_load_q  <= 1'b0;
@@ -56,18 +87,16 @@ module ond_seq_ranges
       first_end_q   <= '0;
       first_beats_q <= '0;
     end else if (accept_i) begin
-      index_q       <= '0;
       first_valid_q <= 1'b0;
     end else begin
-      first_valid_q <= take;
-      if (take) begin
-        index_q       <= index_q + 3'd1;
-        first_index_q <= index_q;
-        first_load_q  <= (opcode_i == OpLoad);
-        first_store_q <= (opcode_i == OpStore);
-        first_start_q <= EndWidth'(addr_i);
-        first_end_q   <= EndWidth'(addr_i) + EndWidth'(bytes);
-        first_beats_q <= store_beats(addr_i[LogBeatBytes-1:0], width_i, log_n_i);
+      first_valid_q <= select_valid_q;
+      if (select_valid_q) begin
+        first_index_q <= select_index_q;
+        first_load_q  <= (select_opcode_q == OpLoad);
+        first_store_q <= (select_opcode_q == OpStore);
+        first_start_q <= EndWidth'(select_addr_q);
+        first_end_q   <= EndWidth'(select_addr_q) + EndWidth'(select_bytes_q);
+        first_beats_q <= store_beats(select_addr_q[LogBeatBytes-1:0], select_width_q, log_n_i);
       end
     end
   end
@@ -123,13 +152,13 @@ module ond_seq_ranges
     end
   end
 
-  assign done_o  = active_i && (index_q == count_i) && !first_valid_q;
+  assign done_o  = active_i && (index_q == count_i) && !select_valid_q && !first_valid_q;
   assign fail_o  = fail_q;
   assign index_o = fail_index_q;
 
   // ASSERTIONS
-  `OND_ASSERT(RangesIndexBound, index_q <= count_i)
-  `OND_ASSERT(RangesInOrder, first_valid_q |-> (first_index_q == index_q - 3'd1))
+  `OND_ASSERT(RangesIndexBound, active_i |-> (index_q <= count_i))
+  `OND_ASSERT(RangesInOrder, select_valid_q |-> (select_index_q == index_q - 3'd1))
   `OND_ASSERT_KNOWN(RangesDoneKnown, active_i, {done_o, fail_o})
 
 endmodule
