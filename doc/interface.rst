@@ -325,6 +325,20 @@ write response of the commit has arrived.
   checked before their VALID rises and in every cycle that it is high. A W
   register that fails its check drives ``m_axi_wstrb`` low in the same
   cycle. Faults on the wires after these registers are not covered.
+- A detection in the same cycle as the last write response of a clean commit
+  is still charged to the job, which ends with FAULT and PARTIAL set.
+- Single errors corrected in staging are not counted in the record's ECC
+  field or in ``ECC_COUNT``.
+- A completion record whose AW fails its copy compare is not sent. It is
+  treated as a record write that failed with SLVERR (``FATAL_RECORD0-3``,
+  ``IRQ_STATUS.FATAL``).
+- When the DMA finds its two copies of an outstanding-transaction or beat
+  count in disagreement, it reports the detection, then takes and drops every
+  read beat and write response until the manager port has been quiet for 32
+  cycles, and starts its counts again. A VALID output still held at that
+  point is withdrawn, which the AXI4 protocol does not allow; this follows
+  only a detected fault, and the attached interconnect should then be reset
+  with the engine.
 
 Progress and faults outside a job
 ---------------------------------
@@ -335,7 +349,9 @@ job without progress, and the count pauses while the engine waits on the bus
 (a VALID held without READY, or a read or write response owed) or on the
 entropy port. When the count reaches ``WATCHDOG.LIMIT`` the progress detector
 fires and the job ends with FAULT and detector 8. The count restarts at every
-progress. A LIMIT below 256 may fire in normal operation.
+progress, and it does not run while the engine recovers from an earlier
+detection. The lane issues of a PARAM command count as progress. A LIMIT
+below 256 may fire in normal operation.
 
 A detection is charged to the job whose data the faulty logic held. A
 detection in the fetch of a descriptor for a job that has not started
