@@ -182,8 +182,8 @@ module ond_bfly_lane
   logic poison_q[MulStart:OutStage];
   coef_t x_q[MulStart:PostStage];
   coef_t early_q[MulStart:PostStage];  // GS output 0, ADD, SUB
-  coef_t mul_a_q;
-  coef_t mul_b_q;
+  mul_operand_t mul_a_q;  // one copy per partial product
+  mul_operand_t mul_b_q;
   logic pre_carry_q;  // p subtracted from x + y
   logic pre_borrow_q;  // p added to x - y
   logic counter_error_q;
@@ -212,8 +212,8 @@ module ond_bfly_lane
     poison_q[MulStart] <= operand_poison || ctrl_mismatch;
     x_q[MulStart] <= x_sel.value;
     early_q[MulStart] <= (ctrl_i.mode == LaneSub) ? pre_difference.value : pre_sum.value;
-    mul_a_q <= w_sel.value;
-    mul_b_q <= (ctrl_i.mode == LaneGs) ? pre_difference.value : y_sel.value;
+    mul_a_q <= mul_operand(w_sel.value);
+    mul_b_q <= mul_operand((ctrl_i.mode == LaneGs) ? pre_difference.value : y_sel.value);
     pre_carry_q <= pre_sum.carry;
     pre_borrow_q <= pre_difference.carry;
     for (int unsigned stage = MulStart + 1; stage <= PostStage; stage++) begin
@@ -240,8 +240,8 @@ module ond_bfly_lane
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .valid_i      (mul_valid),
-    .a_i          (mul_operand(mul_a_q)),
-    .b_i          (mul_operand(mul_b_q)),
+    .a_i          (mul_a_q),
+    .b_i          (mul_b_q),
     .p_i          (p_mul_q),
     .p_inv_neg_i  (p_inv_neg_q),
     .valid_o      (product_valid),

@@ -2,39 +2,39 @@
 module ond_bfly_predict
   import ond_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
+  input  logic         clk_i,
+  input  logic         rst_ni,
   // Operand cycle
-  input  lane_ctrl_t ctrl_check_i,
-  input  residue_t   group_x_residue_i,
-  input  residue_t   group_y_residue_i,
-  input  residue_t   group_w_residue_i,
-  input  residue_t   twiddle_residue_i,
-  input  residue_t   imm_x_residue_i,
-  input  residue_t   imm_y_residue_i,
-  input  residue_t   imm_w_residue_i,
-  input  residue_t   p_residue_i,
+  input  lane_ctrl_t   ctrl_check_i,
+  input  residue_t     group_x_residue_i,
+  input  residue_t     group_y_residue_i,
+  input  residue_t     group_w_residue_i,
+  input  residue_t     twiddle_residue_i,
+  input  residue_t     imm_x_residue_i,
+  input  residue_t     imm_y_residue_i,
+  input  residue_t     imm_w_residue_i,
+  input  residue_t     p_residue_i,
   // Multiplier operand registers, one cycle after the operands
-  input  coef_t      mul_a_i,
-  input  coef_t      mul_b_i,
-  input  logic       pre_carry_i,
-  input  logic       pre_borrow_i,
+  input  mul_operand_t mul_a_i,
+  input  mul_operand_t mul_b_i,
+  input  logic         pre_carry_i,
+  input  logic         pre_borrow_i,
   // Multiplier outputs
-  input  logic       product_valid_i,
-  input  coef_t      quotient_i,
-  input  logic       reduced_i,
-  input  logic       low_nonzero_i,
+  input  logic         product_valid_i,
+  input  coef_t        quotient_i,
+  input  logic         reduced_i,
+  input  logic         low_nonzero_i,
   // Output registers
-  input  logic       out_valid_i,
-  input  coef_t      out0_i,
-  input  coef_t      out1_i,
-  input  logic       out0_carry_i,
-  input  logic       out1_carry_i,
-  output residue_t   out0_residue_o,
-  output residue_t   out1_residue_o,
-  output logic       poison_o,
-  output logic       err_residue_o,
-  output logic       err_counter_o
+  input  logic         out_valid_i,
+  input  coef_t        out0_i,
+  input  coef_t        out1_i,
+  input  logic         out0_carry_i,
+  input  logic         out1_carry_i,
+  output residue_t     out0_residue_o,
+  output residue_t     out1_residue_o,
+  output logic         poison_o,
+  output logic         err_residue_o,
+  output logic         err_counter_o
 );
 
   `include "ond_assert.svh"
@@ -97,6 +97,11 @@ module ond_bfly_predict
       default:      selected = '0;
     endcase
     return selected;
+  endfunction
+
+  // The value as the low-high and high-high products see it
+  function automatic coef_t cross_value(mul_operand_t copies);
+    return {copies.high_high, copies.low_high};
   endfunction
 
   function automatic logic mode_multiplies(lane_mode_e mode);
@@ -200,23 +205,45 @@ module ond_bfly_predict
   assign b_predict = (mode_q[CheckStage] == LaneGs) ? difference_residue : y_q;
   assign early_predict = (mode_q[CheckStage] == LaneSub) ? difference_residue : sum_residue;
 
+  // Each operand is held as four copies, one per partial product. The low-low
+  // and high-low copies form one view of the value and the low-high and
+  // high-high copies the other, and both views are checked so that a flip in
+  // any copy is seen.
+  residue_t a_actual_cross;
+  residue_t b_actual_cross;
+
   ond_residue #(
     .Width(CoefWidth)
   ) u_residue_a (
-    .value_i  (mul_a_i),
+    .value_i  (mul_value(mul_a_i)),
     .residue_o(a_actual)
   );
 
   ond_residue #(
     .Width(CoefWidth)
+  ) u_residue_a_cross (
+    .value_i  (cross_value(mul_a_i)),
+    .residue_o(a_actual_cross)
+  );
+
+  ond_residue #(
+    .Width(CoefWidth)
   ) u_residue_b (
-    .value_i  (mul_b_i),
+    .value_i  (mul_value(mul_b_i)),
     .residue_o(b_actual)
+  );
+
+  ond_residue #(
+    .Width(CoefWidth)
+  ) u_residue_b_cross (
+    .value_i  (cross_value(mul_b_i)),
+    .residue_o(b_actual_cross)
   );
 
   assign check_multiplies = mode_multiplies(mode_q[CheckStage]);
   assign operand_fail = valid_q[CheckStage] && check_multiplies
-      && ((a_actual != w_q[CheckStage]) || (b_actual != b_predict));
+      && ((a_actual != w_q[CheckStage]) || (a_actual_cross != w_q[CheckStage])
+      || (b_actual != b_predict) || (b_actual_cross != b_predict));
 
   // STAGE 3: OUTPUT TERMS
   residue_t    ab_scaled;

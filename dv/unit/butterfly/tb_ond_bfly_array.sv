@@ -379,20 +379,52 @@ module tb_ond_bfly_array;
   endtask
 
   // FAULT INJECTION
-  coef_t forced_value;
+  coef_t        forced_value;
+  mul_operand_t forced_copies;
+
+  localparam int unsigned NumCopies = 4;
+
+  function automatic coef_t copy_bits(mul_operand_t copies, int unsigned copy);
+    unique case (copy)
+      0: return coef_t'(copies.low_low);
+      1: return coef_t'(copies.low_high);
+      2: return coef_t'(copies.high_low);
+      default: return coef_t'(copies.high_high);
+    endcase
+  endfunction
+
+  // Clears one set bit of one copy, so the operand stays below p as the
+  // multiplier expects
+  function automatic mul_operand_t clear_copy_bit(mul_operand_t copies, int unsigned copy);
+    coef_t       bits;
+    int unsigned bit_index;
+    bits = copy_bits(copies, copy);
+    do bit_index = $urandom_range(Width - 1); while (!bits[bit_index]);
+    bits[bit_index] = 1'b0;
+    unique case (copy)
+      0: copies.low_low = bits[MulLowWidth-1:0];
+      1: copies.low_high = bits[MulLowWidth-1:0];
+      2: copies.high_low = bits[MulHighWidth-1:0];
+      default: copies.high_high = bits[MulHighWidth-1:0];
+    endcase
+    return copies;
+  endfunction
 
   // Each flip is forced just after the clock edge that loads the register and
   // released before the next one, so exactly one cycle sees it. The tasks run
   // beside commit_cycle, which drives that cycle's traffic.
-  task automatic flip_operand_b();
-    int unsigned bit_index;
-    forced_value = u_dut.gen_lane[0].u_lane.mul_b_q;
-    // Clear a set bit, so the operand stays below p as the multiplier expects
-    do bit_index = $urandom_range(Width - 1); while (!forced_value[bit_index]);
-    forced_value[bit_index] = 1'b0;
-    force u_dut.gen_lane[0].u_lane.mul_b_q = forced_value;
-    #8;
-    release u_dut.gen_lane[0].u_lane.mul_b_q;
+  task automatic flip_operand_copy(bit operand_a, int unsigned copy);
+    if (operand_a) begin
+      forced_copies = clear_copy_bit(u_dut.gen_lane[0].u_lane.mul_a_q, copy);
+      force u_dut.gen_lane[0].u_lane.mul_a_q = forced_copies;
+      #8;
+      release u_dut.gen_lane[0].u_lane.mul_a_q;
+    end else begin
+      forced_copies = clear_copy_bit(u_dut.gen_lane[0].u_lane.mul_b_q, copy);
+      force u_dut.gen_lane[0].u_lane.mul_b_q = forced_copies;
+      #8;
+      release u_dut.gen_lane[0].u_lane.mul_b_q;
+    end
   endtask
 
   task automatic flip_early_quotient();
@@ -426,12 +458,29 @@ module tb_ond_bfly_array;
     release u_dut.gen_lane[0].u_lane.u_predict.mode_q[1];
   endtask
 
-  // w is a nonzero multiple of 127, so w * y hides any change of y from the
-  // output residue and only the operand register check can see it
-  task automatic fault_operand_b();
-    issue_lane0(LaneMul, 127 * (random_below(modulus / 127 - 1) + 1), 1'b1, 1'b1);
-    if (u_dut.gen_lane[0].u_lane.mul_b_q == '0) begin
-      // Nothing to clear in a zero operand
+  // The other operand is a nonzero multiple of 127, so w * y hides any change
+  // of the flipped one from the output residue and only the operand register
+  // check can see it. Every copy of both operands is flipped in turn.
+  task automatic fault_operand_copy(bit operand_a, int unsigned copy);
+    longint unsigned multiple;
+    mul_operand_t    loaded;
+    string           what;
+    multiple = 127 * (random_below(modulus / 127 - 1) + 1);
+    randomize_cycle(0, 1'b1);
+    ctrl[0].valid = 1'b1;
+    ctrl[0].mode  = LaneMul;
+    ctrl[0].w_src = SrcTwiddle;
+    ctrl[0].y_src = SrcImmediate;
+    if (operand_a) begin
+      imm_y[0] = '{coef_t'(multiple), residue_t'(0), 1'b0};
+    end else begin
+      twiddle[0] = '{coef_t'(multiple), residue_t'(0), 1'b0};
+    end
+    ctrl_check[0] = ctrl[0];
+    commit_cycle(1'b1);
+    loaded = operand_a ? u_dut.gen_lane[0].u_lane.mul_a_q : u_dut.gen_lane[0].u_lane.mul_b_q;
+    if (copy_bits(loaded, copy) == '0) begin
+      // Nothing to clear in this copy
       expected_q[0][$].faulted = 1'b0;
       idle_cycles(1);
       return;
@@ -439,9 +488,10 @@ module tb_ond_bfly_array;
     randomize_cycle(0, 1'b1);
     fork
       commit_cycle(1'b0);
-      flip_operand_b();
+      flip_operand_copy(operand_a, copy);
     join
-    expect_detected("operand flip with w = 0 mod 127", 1'b1, 1'b0);
+    what = $sformatf("flip in copy %0d of operand %s", copy, operand_a ? "a" : "b");
+    expect_detected(what, 1'b1, 1'b0);
   endtask
 
   task automatic fault_quotient(bit early);
@@ -638,7 +688,10 @@ module tb_ond_bfly_array;
 
     // Injected faults, each detected and its operation poisoned
     for (int unsigned trial = 0; trial < 20; trial++) begin
-      fault_operand_b();
+      for (int unsigned copy = 0; copy < NumCopies; copy++) begin
+        fault_operand_copy(1'b0, copy);
+        fault_operand_copy(1'b1, copy);
+      end
       fault_quotient(1'b0);
       fault_quotient(1'b1);
       fault_output();
