@@ -99,10 +99,13 @@ module ond_bfly_predict
     return selected;
   endfunction
 
-  // The value as the low-high and high-high products see it
+  // The value as the low-high and high-high products see it. The other two
+  // copies are read by mul_value.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic coef_t cross_value(mul_operand_t copies);
     return {copies.high_high, copies.low_high};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic mode_multiplies(lane_mode_e mode);
     return mode inside {LaneCt, LaneGs, LaneMul, LaneMac};
