@@ -130,9 +130,9 @@ module ond_bfly_predict
   } late_term_t;
 
   typedef struct packed {
-    residue_t         plain;
-    residue_t         flagged;
-    residue_product_t product;
+    residue_t plain;
+    residue_t flagged;
+    residue_t quotient;  // the Q term, mod 127
   } final_term_t;
 
   residue_t p_residue;
@@ -300,17 +300,92 @@ module ond_bfly_predict
   end
 
   // STAGE 9: QUOTIENT RESIDUE
-  residue_t          quotient_residue;
-  final_term_t [1:0] final_d;
-  residue_t          reduce_correction;
-  logic              low_fail;
+  // The Q term is multiplied mod 127 without forming the residue of m or a
+  // full product. The chunks of m are reduced to two words by 3:2 levels, bit
+  // i of the scale selects both words rotated left by i, and one residue tree
+  // adds the fourteen rows. Two residue trees and a 7x7 product in a row
+  // missed the clock here.
+  localparam int unsigned QuotientChunks = (CoefWidth + ResidueWidth - 1) / ResidueWidth;
+  localparam int unsigned NumWords = 2;
+  localparam int unsigned RowsWidth = NumWords * ResidueWidth * ResidueWidth;
 
-  ond_residue #(
-    .Width(CoefWidth)
-  ) u_residue_quotient (
-    .value_i  (quotient_i),
-    .residue_o(quotient_residue)
-  );
+  typedef struct packed {
+    residue_t sum_bits;
+    residue_t carry_bits;
+  } residue_pair_t;
+
+  // 3:2 compressor mod 127: the carry out of the top bit wraps to bit 0
+  function automatic residue_pair_t compress_residue(residue_t first, residue_t second,
+                                                     residue_t third);
+    residue_pair_t result;
+    residue_t      carry;
+    carry = (first & second) | (first & third) | (second & third);
+    result.sum_bits = first ^ second ^ third;
+    result.carry_bits = {carry[ResidueWidth-2:0], carry[ResidueWidth-1]};
+    return result;
+  endfunction
+
+  function automatic residue_t rotate_residue(residue_t value, int unsigned amount);
+    return (value << amount) | (value >> (ResidueWidth - amount));
+  endfunction
+
+  logic          [QuotientChunks*ResidueWidth-1:0] quotient_padded;
+  residue_t      [             QuotientChunks-1:0] quotient_chunk;
+  residue_pair_t                                   quotient_first;
+  residue_pair_t                                   quotient_words;
+  residue_t      [                            1:0] quotient_term;
+  final_term_t   [                            1:0] final_d;
+  residue_t                                        reduce_correction;
+  logic                                            low_fail;
+
+  assign quotient_padded = (QuotientChunks * ResidueWidth)'(quotient_i);
+
+  for (genvar chunk = 0; chunk < QuotientChunks; chunk++) begin : gen_quotient_chunk
+    assign quotient_chunk[chunk] = quotient_padded[chunk*ResidueWidth+:ResidueWidth];
+  end
+
+  if (QuotientChunks == 5) begin : gen_five_chunks
+    residue_pair_t quotient_second;
+
+    assign quotient_first = compress_residue(
+        quotient_chunk[0], quotient_chunk[1], quotient_chunk[2]
+    );
+    assign quotient_second = compress_residue(
+        quotient_first.sum_bits, quotient_first.carry_bits, quotient_chunk[3]
+    );
+    assign quotient_words = compress_residue(
+        quotient_second.sum_bits, quotient_second.carry_bits, quotient_chunk[4]
+    );
+  end else if (QuotientChunks == 4) begin : gen_four_chunks
+    assign quotient_first = compress_residue(
+        quotient_chunk[0], quotient_chunk[1], quotient_chunk[2]
+    );
+    assign quotient_words = compress_residue(
+        quotient_first.sum_bits, quotient_first.carry_bits, quotient_chunk[3]
+    );
+  end else begin : gen_chunk_check
+    $fatal(1, "the quotient compressor is built for four or five chunks");
+  end
+
+  for (genvar index = 0; index < NumOutputs; index++) begin : gen_quotient_term
+    logic [RowsWidth-1:0] rows;
+
+    for (genvar row = 0; row < ResidueWidth; row++) begin : gen_row
+      assign rows[2*row*ResidueWidth+:ResidueWidth] = late_q[index].scale[row] ? rotate_residue(
+          quotient_words.sum_bits, row
+      ) : '0;
+      assign rows[(2*row+1)*ResidueWidth+:ResidueWidth] = late_q[index].scale[row] ? rotate_residue(
+          quotient_words.carry_bits, row
+      ) : '0;
+    end
+
+    ond_residue #(
+      .Width(RowsWidth)
+    ) u_residue_term (
+      .value_i  (rows),
+      .residue_o(quotient_term[index])
+    );
+  end
 
   always_comb begin
     for (int unsigned index = 0; index < NumOutputs; index++) begin
@@ -318,8 +393,7 @@ module ond_bfly_predict
           : late_q[index].negate ? p_residue : p_residue_negated;
       final_d[index].plain = add_residue(late_q[index].plain, reduce_correction);
       final_d[index].flagged = add_residue(late_q[index].flagged, reduce_correction);
-      final_d[index].product = residue_product_t'(quotient_residue)
-          * residue_product_t'(late_q[index].scale);
+      final_d[index].quotient = quotient_term[index];
     end
   end
 
@@ -348,10 +422,10 @@ module ond_bfly_predict
   );
 
   assign out0_predict = add_residue(
-      out0_carry_i ? final_q[0].flagged : final_q[0].plain, fold_residue(final_q[0].product)
+      out0_carry_i ? final_q[0].flagged : final_q[0].plain, final_q[0].quotient
   );
   assign out1_predict = add_residue(
-      out1_carry_i ? final_q[1].flagged : final_q[1].plain, fold_residue(final_q[1].product)
+      out1_carry_i ? final_q[1].flagged : final_q[1].plain, final_q[1].quotient
   );
 
   assign out_fail = valid_q[OutStage] && out_valid_i

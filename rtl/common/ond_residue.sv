@@ -31,6 +31,7 @@ module ond_residue #(
   chunk_t                   operand_a;
   chunk_t                   operand_b;
   logic   [   ChunkWidth:0] sum;
+  chunk_t                   sum_plus_one;
   chunk_t                   folded;
 
   assign padded = PaddedWidth'(value_i);
@@ -79,8 +80,12 @@ module ond_residue #(
   end else begin : gen_single
     assign operand_b = '0;
   end
+
+  // The sum and the sum plus one are formed side by side, and the carry out
+  // picks one, so the end-around carry adds no second chain.
   assign sum = {1'b0, operand_a} + {1'b0, operand_b};
-  assign folded = sum[ChunkWidth-1:0] + chunk_t'(sum[ChunkWidth]);
+  assign sum_plus_one = operand_a + operand_b + chunk_t'(1);
+  assign folded = sum[ChunkWidth] ? sum_plus_one : sum[ChunkWidth-1:0];
 
   assign residue_o = (folded == '1) ? '0 : folded;
 
