@@ -71,10 +71,6 @@ read_rtl {*}$options {*}$sources
 set_design_rules -same_polarity -no_loops
 set_reset_inputs rst_ni
 
-# Equal registers stay apart. Without this the check copies of the sequencer
-# and DMA are joined with their primaries, inverted or not, and the compare
-# between them folds away.
-set_keep_registers
 set_flatten_separator /
 if {[dict size $units] > 0} {
   set_keep_hierarchy {*}[lsort -unique [dict values $units]]
@@ -82,6 +78,26 @@ if {[dict size $units] > 0} {
 set_thread_count 1
 
 read_sdc $sdc_file
+
+# CHECK AND OPERAND COPIES
+# Check copies stay apart from their primaries, and the multiplier operands
+# keep one register per partial product. Other equal registers may be joined.
+# The repeated copy instances are held whole, and the copy registers are named
+# in a path group, which keeps synthesis from joining them with equal
+# registers and changes no timing. A unit synthesized alone holds only its own
+# copies, so the counts are checked for the whole design only.
+set copy_units [get_cells -hierarchical {*u_agen_check *u_burst_copy *u_unpack_copy *u_pack_copy}]
+set copy_registers [get_cells -hierarchical {*check_inv_q* *check_n_q* *copy_q* *mul_a_q* *mul_b_q*
+                                             *operand_a_q* *operand_b_q* *factor_q*}]
+if {$top eq "ond_top" && ([llength $copy_units] != 4 || [llength $copy_registers] == 0)} {
+  error "copies not found: [llength $copy_units] instances, [llength $copy_registers] registers"
+}
+if {[llength $copy_units] > 0} {
+  set_dont_touch $copy_units
+}
+if {[llength $copy_registers] > 0} {
+  group_path -name copies -to $copy_registers
+}
 
 # SYNTHESIS
 synthesize -effort medium
