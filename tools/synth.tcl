@@ -80,15 +80,19 @@ set_thread_count 1
 read_sdc $sdc_file
 
 # CHECK AND OPERAND COPIES
-# Check copies stay apart from their primaries, and the multiplier operands
-# keep one register per partial product. Other equal registers may be joined.
+# Check copies stay apart from their primaries, the multiplier operands keep
+# one register per partial product, and every lane and multiplier keeps its
+# own copies of the modulus constants, which would otherwise be joined into
+# one register that drives them all. Other equal registers may be joined.
 # The repeated copy instances are held whole, and the copy registers are named
 # in a path group, which keeps synthesis from joining them with equal
 # registers and changes no timing. A unit synthesized alone holds only its own
 # copies, so the counts are checked for the whole design only.
 set copy_units [get_cells -hierarchical {*u_agen_check *u_burst_copy *u_unpack_copy *u_pack_copy}]
 set copy_registers [get_cells -hierarchical {*check_inv_q* *check_n_q* *copy_q* *mul_a_q* *mul_b_q*
-                                             *operand_a_q* *operand_b_q* *factor_q*}]
+                                             *operand_a_q* *operand_b_q* *factor_q* *p_pre_q*
+                                             *p_post_q* *p_mul_q* *p_final_q* *p_inv_neg_q*
+                                             *p_residue_q* *add_p_q* *mul_p_q*}]
 if {$top eq "ond_top" && ([llength $copy_units] != 4 || [llength $copy_registers] == 0)} {
   error "copies not found: [llength $copy_units] instances, [llength $copy_registers] registers"
 }
