@@ -16,8 +16,9 @@ output delay               500 ps maximum, 50 ps minimum, every output
 ``rst_ni``                 false path until placement (the reset net is not buffered before then)
 =========================  ==================================================
 
-``make synth`` runs both builds and writes to ``build/synth/small`` and
-``build/synth/large``. Each folder holds the netlist ``ond_top.v`` and these reports:
+``make synth`` runs both builds (``make synth-small`` and ``make synth-large`` run
+one) and writes to ``build/synth/small`` and ``build/synth/large``. Each folder
+holds the netlist ``ond_top.v`` and these reports:
 
 ===================  ========================================================
 file                 contents
@@ -37,36 +38,91 @@ Settings
   separate levels of hierarchy, so area and paths can be given per unit.
 * Registers keep the polarity of the RTL. The equivalence check pairs registers by
   name and value, and fails on a register that synthesis stores inverted.
-* Registers that equal other registers are kept. Without this setting, synthesis
-  joins check copies with their primaries, including copies that are held inverted,
-  because it also joins a register with the complement of another.
+* Check copies, multiplier operand copies and the per-lane copies of the modulus
+  constants are kept apart from the registers they equal. Every other register
+  that equals another may be joined with it. The tool settings that do this are
+  described in ``tools/README.rst``.
 
 Duplicated registers
 --------------------
 
-The sequencer's address generator is instantiated twice (``u_agen`` and
-``u_agen_check``), and the sequencer pipeline, parameter generator and DMA keep
-inverted check copies of their steering registers. We checked that these survive as
-separate flip-flops by reading ``registers.tsv``, which gives the fate of every
-register bit (kept, merged with another bit, or removed). With equal registers kept,
-no bit in either build is merged. The copy bits that are removed have no reader, and
-apart from the three below their primaries are removed as well.
+Three kinds of register are deliberately held twice or more:
 
-Without that setting, these copy bits of the small build are merged into their
-primaries:
+* Check copies. The sequencer's address generator is instantiated twice
+  (``u_agen`` and ``u_agen_check``), the DMA has copies of its burst, pack and
+  unpack datapaths (``u_burst_copy``, ``u_pack_copy``, ``u_unpack_copy``), and the
+  sequencer pipeline, parameter generator and DMA keep inverted check copies of
+  their steering registers (``*_check_inv_q``, ``*_check_n_q``, ``*_copy_q``).
+* Multiplier operand copies. Every operand of a Montgomery multiplier is held as
+  four registers, one for each 16 x 16 partial product (``mul_a_q`` and
+  ``mul_b_q`` in each butterfly lane, ``t_copy_q``, ``p_inv_neg_copy_q``,
+  ``m_copy_q`` and ``p_copy_q`` inside the multiplier).
+* Modulus copies. Each lane holds its own ``p_pre_q``, ``p_post_q``, ``p_mul_q``,
+  ``p_inv_neg_q`` and ``p_residue_q``, each multiplier its own ``p_final_q``, and
+  each checker lane its own ``add_p_q`` and ``mul_p_q``, so that no single
+  register drives every adder that needs the modulus.
 
-* ``u_seq/u_agen_check``: 24 bits of ``pass_q`` and 9 bits of ``linear_end_q``
-* ``u_seq/u_pipe/pg_ctrl_check_inv_q``: 1 bit
-* ``u_param_gen/lane_ctrl_check_n_q``: 5 bits
-* ``u_dma/u_burst_copy/setup_q`` and ``u_dma/u_write/u_pack_copy/setup_q``
+We checked the result in ``registers.tsv``, which gives the fate of every register
+bit (kept, merged with another bit, or removed). In the last runs of both builds no
+bit of these registers is merged with another. The copy bits that are removed are
+either unread (the upper bits of the truncated low-half products) or constant, and
+their primaries are constant as well.
 
-Keeping every equal register costs 1,093 registers and 2.2% of the small build's
-area. A ``dont_touch`` attribute on the check copies in the RTL would protect them
-alone and let the other equal registers merge.
+Joining the other equal registers saves area against keeping every equal register,
+as the synthesis script did before. Both rows of a build come from the same RTL:
+
+=====  ===========================  =========  ==========  ==========
+build  setting                      registers  area (µm²)  slack (ps)
+=====  ===========================  =========  ==========  ==========
+small  every equal register kept       23,206    30,227.0        +8.6
+small  only the copies kept            22,011    29,672.9      −107.8
+large  every equal register kept       60,269    80,492.5      −136.8
+large  only the copies kept            56,114    78,340.9      −117.7
+=====  ===========================  =========  ==========  ==========
+
+The worst slacks of these runs lie in the host and checker paths listed under
+"Failing paths", and they differ within the spread from one run to the next.
+
+In an earlier run that kept only the check and operand copies, the modulus copies
+of all lanes and checker lanes were joined into one register each, and the final
+subtraction of the checker's multipliers missed the clock by 189 ps in the large
+build. The modulus copies are therefore kept as well.
 
 Three bits of ``u_seq/u_agen_check/pass_q`` (the two checker tap enables and the
 domain) have no reader in the check copy, while the primary copy uses them. The counter
 compare therefore does not cover them.
+
+Datapath arithmetic
+-------------------
+
+Synthesis builds its own products and wide sums with ripple carry chains where its
+layout estimate shows time to spare. In the timing report these chains made the
+first stage of every Montgomery multiplier and the lane's modular adders miss the
+clock. The RTL now fixes the form of the critical arithmetic:
+
+* Each 16 x 16 partial product is built from AND rows and three 4:2 levels of
+  carry-save adders and is registered as two words whose sum is the product. The
+  next stage adds the words together with the other partial products. This holds
+  for the three multiplying stages of ``ond_mont_mul`` (a·b, the low half of
+  T·(−p⁻¹) and m·p), and the latency stays at eight cycles.
+* The 62-bit sum that forms T, and the candidates of the lane's modular adders
+  (x + y, x + y − p, x − y, x − y + p), use Kogge-Stone carry networks written
+  out in the RTL.
+* The residue predictor forms its quotient term (the quotient residue times the
+  scale, mod 127) from rotated copies of the quotient's two carry-save words in
+  one residue tree, without a residue of m and a 7 x 7 product in a row.
+* The residue generator selects between the sum and the sum plus one for its
+  end-around carry instead of adding the carry in a second chain.
+
+Synthesis still reshapes written-out adders when its estimate shows slack, so a
+Kogge-Stone network can come out partly as a chain. This is why the operand stage
+of the lanes varies from run to run (see below).
+
+The cost is area. With every equal register kept in both runs, the butterfly array
+grew from 1,291.3 to 1,613.3 µm² in the small build and from 6,870.7 to 8,706.2 µm²
+in the large build, and the checker, which holds ten multipliers in the large
+build, from 5,100.3 to 6,022.3 µm² (small) and from 16,523.4 to 19,784.4 µm²
+(large). The whole design grew by 4.3% (small) and 6.8% (large).
 
 Memories
 --------
@@ -81,8 +137,8 @@ small  24 (scratchpad)         2 (twiddle store)     DMA store FIFO, 800 bits
 large  64 (scratchpad)         4 (twiddle store)     DMA store FIFO, 4,096 bits
 =====  ======================  ====================  ===================================
 
-The macro read paths have slack to spare: 326 ps from a scratchpad macro to the
-decode register in the small build, and 279.6 ps in the large one.
+The macro read paths have slack to spare: 293.3 ps from a scratchpad macro to the
+decode register in the small build, and 314.0 ps in the large one.
 
 Results
 -------
@@ -90,76 +146,79 @@ Results
 The slack is from the synthesis timing report, which takes the clock as ideal,
 estimates wire load from fan-out and leaves the buffering of high fan-out nets to
 layout. Synthesis also gives an estimate of the whole design after placement, clock
-tree and buffering. That estimate meets the clock with 15 ps to spare in the small
-build and 40 ps in the large build. The report slacks move by up to about 100 ps
+tree and buffering. That estimate meets the clock with 58 ps to spare in the small
+build and 63 ps in the large build. The report slacks move by up to about 100 ps
 from one run to the next after small RTL changes. Areas are in square micrometres
 and include the macros. A unit's worst path is the worst path that ends in it, so it
 may start in another unit.
 
-Small build, measured by ``make synth``:
-
-================  ======  ========  ==========  ==========================================================
-unit              cells   area      slack (ps)  worst path
-================  ======  ========  ==========  ==========================================================
-``u_host``        11,070   1,724.4      −149.3  ``u_seq/u_ctrl/prep_index_q`` to ``u_regs/ecc_count_q``
-``u_dma``         14,880   2,208.9       −76.4  burst address increment, ``u_burst/beat_addr_q``
-``u_seq``         12,864   2,302.1      +145.5  ``u_ctrl/prep_index_q`` to ``u_agen_check/mask_q``
-``u_param_gen``    8,221   1,329.0       +99.5  lane output to ``chain_end_q``
-``u_scratchpad``   8,886   7,838.3      +211.4  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``      2,881   7,187.9      +190.6  macro read data to ``decoded_3_q``
-``u_bfly_array``   8,585   1,292.7        +7.8  ``u_mont_mul/m_copy_q`` to ``u_mont_mul/mp_parts_q``
-``u_checker``     32,024   5,100.6      −181.5  ``u_shadow/mul_b_q`` to ``u_shadow/u_mul/ab_parts_q``
-whole design      99,467  28,989.0      −181.5  as ``u_checker``
-================  ======  ========  ==========  ==========================================================
-
-Large build, measured by ``make synth``:
+Small build, measured by ``make synth-small``:
 
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         11,121   1,722.6       −95.7  ``u_ring_mgr/pf_ring_q`` to ``u_ring_mgr/pf_addr_q``
-``u_dma``          41,979   6,079.0       +13.5  burst address increment, ``u_burst_copy/beat_addr_q``
-``u_seq``          22,987   4,389.6       −15.1  ``u_ctrl/prep_index_q`` to ``u_agen_check/mask_q``
-``u_param_gen``     9,826   1,598.8       +53.5  ``segment_q`` to ``chain_end_q``
-``u_scratchpad``   45,274  23,894.2       +70.6  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       5,639  14,319.0      +250.4  macro read data to ``decoded_3_q``
-``u_bfly_array``   45,312   6,876.9       −90.6  ``u_lane/mul_a_q`` to ``u_mont_mul/ab_parts_q``
-``u_checker``     102,056  16,432.7      −137.3  ``u_shadow/mul_b_q`` to ``u_shadow/u_mul/ab_parts_q``
-whole design      284,267  75,319.9      −137.3  as ``u_checker``
+``u_host``         10,548   1,641.9      −107.8  ``u_seq/u_ctrl/prep_index_q`` to ``u_regs/ecc_count_q``
+``u_dma``          14,893   2,175.8      +149.6  ``u_write/u_pack/width_q`` to ``u_read/u_unpack/buffer_q``
+``u_seq``          12,478   2,178.2      +111.0  ``u_ctrl/prep_index_q`` to ``u_agen/table_base_q``
+``u_param_gen``     8,340   1,317.0      +209.3  lane output ``out0_q`` to ``chain_end_q``
+``u_scratchpad``    8,483   7,794.2      +282.6  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       2,786   7,169.9      +404.1  macro read row to ``decoded_3_q``
+``u_bfly_array``   10,915   1,558.3      +250.0  ``u_seq/u_pipe/pg_active_q`` to lane 0 ``mul_b_q``
+``u_checker``      37,811   5,830.0       −97.6  ``u_shadow/alu_op_q`` to ``u_shadow/result_q``
+whole design      106,349  29,672.9      −107.8  as ``u_host``
+================  =======  ========  ==========  ==========================================================
+
+Large build, measured by ``make synth-large``:
+
+================  =======  ========  ==========  ==========================================================
+unit              cells    area      slack (ps)  worst path
+================  =======  ========  ==========  ==========================================================
+``u_host``         10,676   1,641.8       −96.1  ``u_ring_mgr/pf_ring_q`` to ``u_ring_mgr/pf_addr_q``
+``u_dma``          42,021   6,007.8       +84.2  ``u_store_fifo/read_ptr_q`` to ``u_pack_copy/group_poison_at_q``
+``u_seq``          19,225   3,499.7      +224.9  ``u_ctrl/prep_index_q`` to ``u_agen/table_base_q``
+``u_param_gen``     9,847   1,572.7       +90.8  ``segment_q`` to ``chain_end_q``
+``u_scratchpad``   43,912  23,671.0      +161.2  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       5,587  14,312.3      +326.6  macro read data to ``decoded_3_q``
+``u_bfly_array``   59,447   8,471.6       −28.2  ``u_seq/u_pipe/lane_q`` to lane 3 ``early_q[1]``
+``u_checker``     121,400  19,155.6      −117.7  ``u_shadow/alu_op_q`` to ``u_shadow/result_q``
+whole design      312,216  78,340.9      −117.7  as ``u_checker``
 ================  =======  ========  ==========  ==========================================================
 
 Failing paths
 -------------
 
-These paths fail in the synthesis timing report. None is covered by a timing
-exception. Two rounds of RTL fixes have been made (job constants registered at the
-checker and per lane, per-product copies and a split final add in the Montgomery
-multiplier, a one-hot slot select in the scratchpad, registered steps in the
-parameter generator), and these remain:
+Timing does not close in either build. These paths fail in the synthesis timing
+report of the last runs above, and none is covered by a timing exception:
 
-* Multiplier operands (checker −181.5 ps small and −137.3 ps large, butterfly
-  −90.6 ps large). An operand register outside the multiplier (``mul_b_q`` of the
-  shadow unit, ``factor_q`` of a Horner lane, ``mul_a_q`` of a lane) drives every
-  16 × 16 partial product of the first stage. The fix is a copy of each operand per
-  group of partial products at the multiplier's input, with the stages behind it
-  merged so that the latency stays at eight; a trial of it gave about −70 ps
-  (checker) and −52 ps (butterfly) in the large build.
-* Result ECC count into the host (small −149.3 ps). The count that ``u_seq`` sends
-  with a job result comes out of many levels of logic behind ``u_ctrl/prep_index_q``,
-  and ``u_host/u_regs`` adds it to ``ecc_count_q`` in the same cycle. It should leave
-  ``u_seq`` from a register.
-* Descriptor address in the ring manager (large −95.7 ps): the selected ring base
-  plus the wrapped index in one cycle. Splitting the add over two states of the
-  prefetch machine removes it.
-* DMA burst address (small −76.4 ps): the 64-bit beat address increment in one
-  stage. The upper 52 bits change only at a 4 KB page and can take a registered
-  carry.
-* Sequencer pass setup (large −15.1 ps): ``prep_index_q`` to the check copy's
-  ``mask_q``.
+* Checker shadow ALU (small −97.6 ps, large −117.7 ps): ``u_shadow/alu_op_q`` to
+  ``u_shadow/result_q``, every bit of the result.
+* Checker combine tree (large −111.7 ps and −96.7 ps): ``u_combine/tag_line_q`` to
+  ``u_combine/part_value_o`` and to ``u_combine/acc_q``.
+* Checker Horner lanes (large, −84.9 ps to −8.8 ps): ``match_q`` and ``head_q`` of a
+  group to a lane's ``sum_q``, and a lane's ``lane_acc_q`` or product back to its
+  ``lane_acc_q`` and ``sum_o``. In the small build ``u_combine/part_id_o`` to
+  ``rob_q`` fails by 37.2 ps.
+* Result ECC count into the host (small −107.8 ps): ``u_seq/u_ctrl/prep_index_q`` to
+  ``u_host/u_regs/ecc_count_q``. The count leaves ``u_seq`` through many levels of
+  logic and is added in the same cycle.
+* Descriptor address in the ring manager (large −96.1 ps): ``pf_ring_q`` to
+  ``pf_addr_q``, the selected ring base plus the wrapped index in one cycle.
+* Butterfly operand stage (large −28.2 ps and −18.7 ps, lane 3): the lane control
+  ``u_seq/u_pipe/lane_q`` to ``early_q[1]`` and ``mul_b_q``, through the operand
+  select and the pre-adder. This path passed in the two runs before the last one,
+  so it sits within the run-to-run spread. A lasting fix needs the operand select
+  taken out of this cycle, either with the lane control one cycle earlier from the
+  sequencer so that the lanes can register decoded selects, or with the early sum
+  (``early_q``) formed one cycle later.
+
+No register of a Montgomery multiplier, in the lanes or in the checker, is among
+the failing endpoints of either build.
 
 Layout
 ------
 
+The layout results below were measured on the RTL before the multiplier and adder
+changes and before the change of register keeping, and have not been run again.
 No layout has been run on the full design. The large build's checker, scratchpad and
 butterfly array exceed 40,000 cells each, so ``make pnr`` lays out one unit at a
 time, synthesized alone with the same libraries and constraints, and every unit of
