@@ -211,8 +211,8 @@ module ond_mont_mul
 
   // CARRY-SAVE ARITHMETIC
   // The products and the wide sums are written out as rows, 3:2 compressors
-  // and a Kogge-Stone carry network. Synthesis keeps that form, whereas its
-  // own products ended in ripple carries that missed the clock.
+  // and a Kogge-Stone carry network. Synthesis keeps the carry-save products,
+  // whereas its own products ended in ripple carries that missed the clock.
   function automatic pair_t add_three_rows(wide_t first, wide_t second, wide_t third);
     pair_t result;
     result.sum_bits   = first ^ second ^ third;
