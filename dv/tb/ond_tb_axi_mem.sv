@@ -96,6 +96,41 @@ module ond_tb_axi_mem
       burst_t burst;
       cycle++;
 
+      // CHANNEL STALL
+      if (ond_tb_knobs::stall_channel != ChannelNone) begin
+        bit handshake;
+        bit waiting;
+        case (ond_tb_knobs::stall_channel)
+          ChannelAw: begin
+            handshake = awvalid_i && awready_o;
+            waiting   = awvalid_i;
+          end
+          ChannelW: begin
+            handshake = wvalid_i && wready_o;
+            waiting   = wvalid_i;
+          end
+          ChannelB: begin
+            handshake = bvalid_o && bready_i;
+            waiting   = responses.size() != 0;
+          end
+          ChannelAr: begin
+            handshake = arvalid_i && arready_o;
+            waiting   = arvalid_i;
+          end
+          default: begin
+            handshake = rvalid_o && rready_i;
+            waiting   = reads.size() != 0;
+          end
+        endcase
+        if (ond_tb_knobs::stalling(ond_tb_knobs::stall_channel)) begin
+          if (waiting) ond_tb_knobs::stall_waiting_cycles++;
+          ond_tb_knobs::stall_left--;
+          if (ond_tb_knobs::stall_left == 0) ond_tb_knobs::stall_done = 1;
+        end else if (handshake && ond_tb_knobs::stall_left != 0) begin
+          ond_tb_knobs::stall_handshakes++;
+        end
+      end
+
       // READ ADDRESS
       if (arvalid_i && arready_o) begin
         burst.addr = araddr_i;
@@ -106,7 +141,11 @@ module ond_tb_axi_mem
         burst.resp = RespOkay;
         reads.push_back(burst);
       end
-      arready_o <= (reads.size() < max_reads) && rng.chance(ond_tb_knobs::ready_percent);
+      arready_o <= (reads.size() < max_reads) && rng.chance(
+          ond_tb_knobs::ready_percent
+      ) && !ond_tb_knobs::stalling(
+          ChannelAr
+      );
 
       // READ DATA
       if (rvalid_o && rready_i) begin
@@ -117,6 +156,8 @@ module ond_tb_axi_mem
       if (!rvalid_o || rready_i) begin
         if (reads.size() != 0 && reads[0].due <= cycle && rng.chance(
                 ond_tb_knobs::valid_percent
+            ) && !ond_tb_knobs::stalling(
+                ChannelR
             )) begin
           drive_read_beat(reads[0]);
         end else begin
@@ -135,7 +176,11 @@ module ond_tb_axi_mem
             mem.response(awaddr_i & ~u64_t'(Bytes - 1), u64_t'(Bytes) * (u64_t'(awlen_i) + 1));
         writes.push_back(burst);
       end
-      awready_o <= (writes.size() < max_writes) && rng.chance(ond_tb_knobs::ready_percent);
+      awready_o <= (writes.size() < max_writes) && rng.chance(
+          ond_tb_knobs::ready_percent
+      ) && !ond_tb_knobs::stalling(
+          ChannelAw
+      );
 
       // WRITE DATA
       // Beats wait for their address, which the protocol allows a subordinate.
@@ -166,6 +211,8 @@ module ond_tb_axi_mem
       end
       wready_o <= (writes.size() != 0 || (awvalid_i && awready_o)) && rng.chance(
           ond_tb_knobs::ready_percent
+      ) && !ond_tb_knobs::stalling(
+          ChannelW
       );
 
       // WRITE RESPONSE
@@ -176,6 +223,8 @@ module ond_tb_axi_mem
       if (!bvalid_o || bready_i) begin
         if (responses.size() != 0 && responses[0].due <= cycle && rng.chance(
                 ond_tb_knobs::valid_percent
+            ) && !ond_tb_knobs::stalling(
+                ChannelB
             )) begin
           bid_o <= responses[0].id[IdWidth-1:0];
           bresp_o <= 2'(responses[0].resp);

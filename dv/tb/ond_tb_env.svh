@@ -236,6 +236,9 @@ class ond_tb_env;
         int unsigned owner = (record.ring << 16) | record.index;
         scoreboard.check_record(pending[found], record, $sformatf(
                                 "ring %0d job %0d", record.ring, record.index));
+        foreach (pending[found].stores[i]) begin
+          model.forget(pending[found].stores[i].addr, pending[found].stores[i].length);
+        end
         pending.delete(found);
         mem.revoke(owner + 1);
       end

@@ -6,9 +6,22 @@ class ond_tb_store;
   u64_t addr;
   int unsigned width;
   int unsigned length;  // bytes
+  int unsigned command;
   u64_t p;
   u64_t values[];  // in memory order
   byte unsigned image[];
+  byte unsigned previous[];  // memory at the start of the job
+
+  // Outcome in memory: bytes below written hold the image, bytes from there
+  // to unchanged_end hold what was there before, and the rest may hold either
+  // where loose is set (beats sent before a write error came back).
+  int unsigned written;
+  int unsigned unchanged_end;
+  bit loose;
+
+  function bit overlaps(u64_t first, u64_t length);
+    return first < addr + u64_t'(this.length) && addr < first + length;
+  endfunction
 endclass
 
 class ond_tb_expect;
@@ -19,6 +32,12 @@ class ond_tb_expect;
   bit check_partial = 1;
   ond_tb_store stores[$];
   string trace;
+
+  // For a retry: the job and the slots and sets it started from
+  ond_tb_job job;
+  int unsigned ring_mask;
+  ond_tb_slot start_slots[NumSlots];
+  bit start_sets_valid[NumSets];
 
   function new();
     record = new();
@@ -38,6 +57,14 @@ class ond_tb_slot;
   int unsigned domain;
   int unsigned set;
   u64_t data[];
+
+  function ond_tb_slot copy();
+    copy = new();
+    copy.valid = valid;
+    copy.domain = domain;
+    copy.set = set;
+    copy.data = data;
+  endfunction
 endclass
 
 class ond_tb_model;
@@ -202,6 +229,30 @@ class ond_tb_model;
           return ErrDescriptor;
         end
       end
+      return check_staging(job, command);
+    end
+    return ErrOk;
+  endfunction
+
+  // Staging capacity and LOAD over an earlier STORE, in command order
+  function int unsigned check_staging(ond_tb_job job, ref int command);
+    int unsigned n = 1 << sets[job.set].log_n;
+    int unsigned beats = 0;
+    ond_tb_store ranges[$];
+    for (int c = 0; c < job.count; c++) begin
+      ond_tb_command cmd = job.commands[c];
+      u64_t length = u64_t'(n) * cmd.width / 8;
+      command = c;
+      if (cmd.opcode == OpStore) begin
+        ond_tb_store staged = new();
+        beats += store_beats(cmd.addr, cmd.width, n);
+        if (beats > StagingBeats) return ErrDescriptor;
+        staged.addr   = cmd.addr;
+        staged.length = int'(length);
+        ranges.push_back(staged);
+      end else if (cmd.opcode == OpLoad) begin
+        foreach (ranges[i]) if (ranges[i].overlaps(cmd.addr, length)) return ErrDescriptor;
+      end
     end
     return ErrOk;
   endfunction
@@ -278,26 +329,24 @@ class ond_tb_model;
     return ErrOk;
   endfunction
 
-  function int unsigned run_store(ond_tb_command cmd, int unsigned set_id, ond_tb_expect expect_q);
+  // A STORE fills staging only; memory changes at the commit
+  function int unsigned run_store(ond_tb_command cmd, int unsigned set_id, int command,
+                                  ond_tb_expect expect_q);
     ond_tb_param_set set = sets[set_id];
     int unsigned n = 1 << set.log_n;
     int unsigned length = n * cmd.width / 8;
-    int unsigned response;
     int unsigned error = check_source(cmd.src_a, set_id, int'(cmd.domain));
     ond_tb_store store;
     u64_t accumulator = 0;
     int unsigned count = 0;
     int unsigned position = 0;
     if (error != ErrOk) return error;
-    response = mem.response(cmd.addr, length);
-    if (response != RespOkay) expect_q.check_partial = 0;
-    if (response == RespSlverr) return ErrSlverr;
-    if (response == RespDecerr) return ErrDecerr;
 
     store = new();
     store.addr = cmd.addr;
     store.width = cmd.width;
     store.length = length;
+    store.command = command;
     store.p = set.p;
     store.values = new[n];
     for (int unsigned i = 0; i < n; i++) begin
@@ -308,21 +357,81 @@ class ond_tb_model;
       end
     end
 
-    // Pack into the model image
     store.image = new[length];
+    store.previous = new[length];
+    for (int unsigned i = 0; i < length; i++) store.previous[i] = read8(cmd.addr + u64_t'(i));
     foreach (store.values[i]) begin
       accumulator |= store.values[i] << count;
       count += cmd.width;
       while (count >= 8) begin
         store.image[position] = accumulator[7:0];
-        image[cmd.addr+u64_t'(position)] = accumulator[7:0];
         position++;
         accumulator >>= 8;
         count -= 8;
       end
     end
+    store.written = 0;
+    store.unchanged_end = length;
     expect_q.stores.push_back(store);
     return ErrOk;
+  endfunction
+
+  // COMMIT
+  // The STOREs go out in command order as INCR bursts of up to 16 beats that
+  // never cross 4 KB. The memory answers a burst with an error if any of its
+  // beats touches an error region, and then writes none of it.
+  function int unsigned commit(ond_tb_expect expect_q, ref int command);
+    foreach (expect_q.stores[k]) begin
+      ond_tb_store store = expect_q.stores[k];
+      u64_t first_beat = store.addr & ~u64_t'(AxiBytes - 1);
+      int unsigned beats = store_beats(store.addr, store.width, store.values.size());
+      int unsigned beat = 0;
+      while (beat < beats) begin
+        u64_t burst_addr = first_beat + u64_t'(beat) * AxiBytes;
+        int unsigned to_boundary = int'((64'h1000 - burst_addr % 64'h1000) / AxiBytes);
+        int unsigned length = beats - beat;
+        int unsigned response;
+        if (length > MaxBurstBeats) length = MaxBurstBeats;
+        if (length > to_boundary) length = to_boundary;
+        response = mem.response(burst_addr, u64_t'(length) * AxiBytes);
+        if (response != RespOkay) begin
+          u64_t burst_end = burst_addr + u64_t'(length) * AxiBytes;
+          store.written = (burst_addr > store.addr) ? int'(burst_addr - store.addr) : 0;
+          store.unchanged_end = int'(burst_end - store.addr);
+          if (store.unchanged_end > store.length) store.unchanged_end = store.length;
+          store.loose = 1;
+          apply_store(expect_q, k, store.written);
+          for (int later = k + 1; later < expect_q.stores.size(); later++) begin
+            expect_q.stores[later].unchanged_end = 0;
+            expect_q.stores[later].loose = 1;
+          end
+          command = int'(store.command);
+          expect_q.record.partial = 1;
+          return (response == RespSlverr) ? ErrSlverr : ErrDecerr;
+        end
+        beat += length;
+      end
+      store.written = store.length;
+      store.unchanged_end = store.length;
+      apply_store(expect_q, k, store.length);
+    end
+    return ErrOk;
+  endfunction
+
+  // Writes the first bytes of a committed STORE into the image. A later STORE
+  // of the same job wins where ranges meet, so earlier images are patched too.
+  function void apply_store(ond_tb_expect expect_q, int unsigned k, int unsigned bytes);
+    ond_tb_store store = expect_q.stores[k];
+    for (int unsigned i = 0; i < bytes; i++) begin
+      u64_t addr = store.addr + u64_t'(i);
+      image[addr] = store.image[i];
+      for (int unsigned j = 0; j < k; j++) begin
+        ond_tb_store earlier = expect_q.stores[j];
+        if (addr >= earlier.addr && addr < earlier.addr + u64_t'(earlier.length)) begin
+          earlier.image[addr-earlier.addr] = store.image[i];
+        end
+      end
+    end
   endfunction
 
   function int unsigned run_compute(ond_tb_command cmd, int unsigned set_id);
@@ -390,6 +499,10 @@ class ond_tb_model;
     expect_q.record.tag = job.tag & 16'hFFFF;
     expect_q.record.attempt = attempt;
     expect_q.check_slots = 1;
+    expect_q.job = job;
+    expect_q.ring_mask = ring_mask;
+    foreach (slots[s]) expect_q.start_slots[s] = slots[s].copy();
+    foreach (sets[i]) expect_q.start_sets_valid[i] = sets[i].valid;
 
     error = check_static(job, ring_mask, command, command_defined);
     if (error == ErrOk) begin
@@ -399,12 +512,13 @@ class ond_tb_model;
         case (cmd.opcode)
           OpParam: error = run_param(cmd);
           OpLoad:  error = run_load(cmd, job.set);
-          OpStore: error = run_store(cmd, job.set, expect_q);
+          OpStore: error = run_store(cmd, job.set, c, expect_q);
           default: error = run_compute(cmd, job.set);
         endcase
         if (error != ErrOk) break;
       end
     end
+    if (error == ErrOk) error = commit(expect_q, command);
 
     expect_q.record.error = error;
     if (error != ErrOk) begin
@@ -419,6 +533,36 @@ class ond_tb_model;
       end
     end
     return expect_q;
+  endfunction
+
+  // FAULTS
+  // An attempt that a detector ended before its commit: back to the state the
+  // job started from, with its destinations scrubbed and memory untouched.
+  // Only valid while the faulted job is the last one the model ran.
+  function void fault_before_commit(ond_tb_expect expect_q);
+    int unsigned mask = destination_mask(expect_q.job) & expect_q.ring_mask & 'hFF;
+    foreach (slots[s]) slots[s] = expect_q.start_slots[s].copy();
+    foreach (sets[i]) sets[i].valid = expect_q.start_sets_valid[i];
+    foreach (expect_q.stores[k]) begin
+      ond_tb_store store = expect_q.stores[k];
+      for (int unsigned i = 0; i < store.length; i++) begin
+        image[store.addr+u64_t'(i)] = store.previous[i];
+      end
+    end
+    foreach (slots[s]) begin
+      if (mask[s]) slots[s].valid = 0;
+    end
+  endfunction
+
+  // The second attempt of a job whose first ended with FAULT before its commit
+  function ond_tb_expect retry(ond_tb_expect first);
+    fault_before_commit(first);
+    return execute(first.job, first.record.ring, first.record.index, first.ring_mask, 1);
+  endfunction
+
+  // Memory now holds these bytes, or the testbench has written over them
+  function void forget(u64_t addr, u64_t length);
+    for (u64_t i = 0; i < length; i++) image.delete(addr + i);
   endfunction
 
   // Current contents of a slot, in slot position order

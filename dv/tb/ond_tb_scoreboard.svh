@@ -23,7 +23,7 @@ class ond_tb_scoreboard;
     if (expect_q.check_tag) field("TAG", record.tag, expect_q.record.tag, label);
     field("ATTEMPT", record.attempt, expect_q.record.attempt, label);
     field("DETECTOR", record.detector, 0, label);
-    if (expect_q.check_partial) field("PARTIAL", record.partial, 0, label);
+    if (expect_q.check_partial) field("PARTIAL", record.partial, expect_q.record.partial, label);
     field("ECC", record.ecc, 0, label);
     if (expect_q.check_command && expect_q.record.error != ErrOk) begin
       field("COMMAND", record.command, expect_q.record.command, label);
@@ -40,7 +40,42 @@ class ond_tb_scoreboard;
 
     if (record.error == ErrOk && expect_q.record.error == ErrOk) begin
       foreach (expect_q.stores[i]) check_store(expect_q.stores[i], label);
+    end else if (record.error == expect_q.record.error) begin
+      foreach (expect_q.stores[i]) check_failed_store(expect_q.stores[i], label);
     end
+  endfunction
+
+  // Bytes of a STORE in a job that ended in an error
+  function void check_failed_store(ond_tb_store store, string label);
+    int unsigned missing = 0;
+    int unsigned changed = 0;
+    int unsigned stray = 0;
+    for (int unsigned i = 0; i < store.length; i++) begin
+      byte unsigned seen = mem.read8(store.addr + u64_t'(i));
+      if (i < store.written) begin
+        if (seen != store.image[i]) missing++;
+      end else if (i < store.unchanged_end || !store.loose) begin
+        if (seen != store.previous[i]) changed++;
+      end else if (seen != store.previous[i] && seen != store.image[i]) begin
+        stray++;
+      end
+    end
+    ond_tb_report::check(missing == 0, $sformatf(
+                         "%s: store at %h lacks %0d of the %0d bytes written before the error",
+                         label,
+                         store.addr,
+                         missing,
+                         store.written
+                         ));
+    ond_tb_report::check(changed == 0, $sformatf(
+                         "%s: store at %h changed %0d bytes that must keep their old value",
+                         label,
+                         store.addr,
+                         changed
+                         ));
+    ond_tb_report::check(
+        stray == 0, $sformatf(
+        "%s: store at %h has %0d bytes that are neither old nor new", label, store.addr, stray));
   endfunction
 
   function void check_store(ond_tb_store store, string label);

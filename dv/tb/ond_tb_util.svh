@@ -169,6 +169,15 @@ function automatic void read_case_list(string directory, ref ond_tb_case cases[$
 endfunction
 
 // SETTINGS SHARED WITH THE BUS MODELS
+typedef enum int unsigned {
+  ChannelNone,
+  ChannelAw,
+  ChannelW,
+  ChannelB,
+  ChannelAr,
+  ChannelR
+} channel_e;
+
 class ond_tb_knobs;
   static u64_t seed = 1;
   static int unsigned read_latency = 10;
@@ -176,4 +185,58 @@ class ond_tb_knobs;
   static int unsigned ready_percent = 100;  // AR, AW and W ready
   static int unsigned valid_percent = 100;  // R and B valid once a beat is due
   static int unsigned entropy_gap_percent = 0;
+
+  // One stall of one channel, after a count of its handshakes
+  static channel_e stall_channel = ChannelNone;
+  static int unsigned stall_after = 0;
+  static int unsigned stall_handshakes = 0;
+  static int unsigned stall_left = 0;
+  static bit stall_done = 0;
+  static int unsigned stall_waiting_cycles = 0;  // stalled cycles with the DUT's side waiting
+
+  static function void stall(channel_e channel, int unsigned after, int unsigned cycles);
+    stall_channel = channel;
+    stall_after = after;
+    stall_handshakes = 0;
+    stall_left = cycles;
+    stall_done = 0;
+    stall_waiting_cycles = 0;
+  endfunction
+
+  static function void stall_clear();
+    stall_channel = ChannelNone;
+  endfunction
+
+  static function bit stalling(channel_e channel);
+    return stall_channel == channel && stall_handshakes >= stall_after && stall_left != 0;
+  endfunction
 endclass
+
+// STAGING
+localparam int unsigned StagingBeats = 263;
+localparam int unsigned MaxBurstBeats = 16;
+
+// Beats of the manager port that a STORE of count coefficients takes in staging
+function automatic int unsigned store_beats(u64_t addr, int unsigned width, int unsigned count);
+  u64_t bytes = u64_t'(count) * width / 8 + addr % AxiBytes;
+  return int'((bytes + AxiBytes - 1) / AxiBytes);
+endfunction
+
+// PARAMETERS FOR A CHOSEN PRIME
+// A psi of order 2n from the first generator that gives one, and -p^-1 mod R
+function automatic u64_t find_psi(u64_t p, int unsigned log_n);
+  u64_t n = u64_t'(1) << log_n;
+  for (u64_t g = 2; g < p; g++) begin
+    u64_t psi = mod_pow(g, (p - 1) / (2 * n), p);
+    if (mod_pow(psi, n, p) == p - 1) return psi;
+  end
+  return 0;
+endfunction
+
+function automatic u64_t montgomery_constant(u64_t p);
+  u64_t radix = u64_t'(1) << ModulusBits;
+  u64_t inverse = 1;
+  // Newton steps double the correct low bits of p^-1 each time
+  repeat (6) inverse = (inverse * (2 - p * inverse)) & (radix - 1);
+  return (radix - inverse) & (radix - 1);
+endfunction
