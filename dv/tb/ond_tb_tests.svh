@@ -70,13 +70,17 @@ task test_model_selftest();
                 name, " multiply"});
     check_model_buffer(result_addr(0), 32, vector.c, {name, " product against schoolbook"});
 
-    // Transform in both orders, then back
+    // Transform in both orders, then back, one STORE a job to stay within staging
     job = new(3);
     void'(job.store(2, result_addr(1), 32, DomainNtt, 0));
+    check_error(model.execute(job, 0, 2), ErrOk, {name, " transform store"});
+    job = new(3);
     void'(job.store(2, result_addr(2), 32, DomainNtt, 1));
+    check_error(model.execute(job, 0, 2), ErrOk, {name, " bit-reversed transform store"});
+    job = new(3);
     void'(job.add(OpIntt, 0, 2));
     void'(job.store(0, result_addr(3)));
-    check_error(model.execute(job, 0, 2), ErrOk, {name, " transform stores"});
+    check_error(model.execute(job, 0, 2), ErrOk, {name, " inverse store"});
     check_model_buffer(result_addr(1), 32, vector.a_hat, {name, " forward against galois"});
     expected = bit_reversed(vector.a_hat, vector.log_n);
     check_model_buffer(result_addr(2), 32, expected, {name, " forward, bit-reversed"});
@@ -99,8 +103,10 @@ task test_model_selftest();
     void'(job.add(OpAdd, 2, 0, 1));
     void'(job.add(OpSub, 3, 0, 1));
     void'(job.store(2, result_addr(5)));
-    void'(job.store(3, result_addr(6)));
     check_error(model.execute(job, 0, 4), ErrOk, {name, " ADD and SUB"});
+    job = new(6);
+    void'(job.store(3, result_addr(6)));
+    check_error(model.execute(job, 0, 5), ErrOk, {name, " SUB store"});
     sum = new[vector.n];
     difference = new[vector.n];
     foreach (sum[i]) begin
@@ -174,6 +180,84 @@ task test_model_selftest();
     check_error(model.execute(job, 0, 21), ErrParamCheck, "psi of 1");
   end
 
+  // Staging, overlap, commit errors and retry on the last case
+  begin
+    ond_tb_case vector = cases[cases.size()-1];
+    int unsigned length = 4 * vector.n;
+    int unsigned beats = store_beats(result_addr(20) + 1, 32, vector.n);
+    int unsigned fit = StagingBeats / beats;
+    ond_tb_job job;
+    ond_tb_expect expect_q;
+    ond_tb_expect retry_q;
+    u64_t values[];
+
+    write_param_block(0, vector.p, vector.psi, vector.log_n, vector.p_inv_neg);
+    job = new(30);
+    void'(job.param(0, param_addr(0)));
+    check_error(model.execute(job, 0, 30), ErrOk, "PARAM for the staging cases");
+    job = new(31);
+    void'(job.load(0, operand_addr(0)));
+    check_error(model.execute(job, 0, 31), ErrOk, "LOAD for the staging cases");
+
+    // As many unaligned STOREs as fit, then one more if the job has room
+    if (fit < MaxCommands) begin
+      job = new(32);
+      for (int unsigned i = 0; i <= fit; i++) void'(job.store(0, result_addr(20 + i) + 1));
+      expect_q = model.execute(job, 0, 32);
+      check_error(expect_q, ErrDescriptor, "STOREs past the staging capacity");
+      ond_tb_report::check(expect_q.record.command == fit, $sformatf(
+                           "capacity: COMMAND %0d, expected %0d", expect_q.record.command, fit));
+    end
+    job = new(33);
+    for (int unsigned i = 0; i < fit && i < MaxCommands; i++) begin
+      void'(job.store(0, result_addr(20 + i) + 1));
+    end
+    check_error(model.execute(job, 0, 33), ErrOk, "STOREs within the staging capacity");
+
+    mem.fill(result_addr(28), 2 * length, 8'h77);
+    job = new(34);
+    void'(job.store(0, result_addr(28)));
+    void'(job.load(1, result_addr(28) + length - 1));
+    expect_q = model.execute(job, 0, 34);
+    check_error(expect_q, ErrDescriptor, "LOAD over the last byte of a STORE");
+    ond_tb_report::check(expect_q.record.command == 1 && model.read8(result_addr(28)) == 8'h77,
+                         "overlap names the LOAD and leaves memory alone");
+    job = new(35);
+    void'(job.load(1, result_addr(28) + length, 12));
+    void'(job.store(0, result_addr(28)));
+    void'(job.load(2, result_addr(28) + length, 12));
+    check_error(model.execute(job, 0, 35), ErrOk, "LOADs beside a STORE");
+    model.slot_data(2, values);
+    ond_tb_report::check(values[0] == 'h777 && values == model.slots[1].data,
+                         "adjacent LOAD reads memory from before the job");
+
+    // A SLVERR on the third burst writes the first two and names the STORE
+    mem.fill(result_addr(30), length, 8'h00);
+    mem.add_error(result_addr(30) + 2 * MaxBurstBeats * AxiBytes + 5, 1, RespSlverr);
+    job = new(36);
+    void'(job.add(OpNtt, 3, 0));
+    void'(job.store(0, result_addr(30)));
+    expect_q = model.execute(job, 0, 36);
+    mem.clear_errors();
+    check_error(expect_q, ErrSlverr, "SLVERR in the commit");
+    ond_tb_report::check(
+        expect_q.record.command == 1 && expect_q.record.partial == 1 &&
+                         expect_q.stores[0].written == 2 * MaxBurstBeats * AxiBytes &&
+                         expect_q.record.slots == (1 << 3),
+        "commit SLVERR: command, PARTIAL, bytes written and scrub");
+
+    // A faulted first attempt leaves memory and resident slots as they were
+    job = new(37);
+    void'(job.add(OpNtt, 4, 0));
+    void'(job.add(OpIntt, 0, 4));
+    void'(job.store(0, result_addr(31)));
+    expect_q = model.execute(job, 0, 37, 'h3FF);
+    retry_q  = model.retry(expect_q);
+    check_error(retry_q, ErrSlot, "retry after an in-place destination was scrubbed");
+    ond_tb_report::check(retry_q.record.attempt == 1 && model.read8(result_addr(31)) == 8'h00,
+                         "retry is attempt 1 and the faulted STORE never reached memory");
+  end
+
   // Packing at every width from unaligned addresses
   for (int unsigned width = 12; width <= 32; width++) begin
     u64_t values[];
@@ -223,12 +307,19 @@ task test_roundtrip();
     load_params(vector, 0, 16'h0100 + k);
     mem.pack(operand_addr(0), 32, vector.a);
 
+    // One STORE a job, as a polynomial of the largest n at 32 bits fills staging
     job = new(16'h0300 + k);
     void'(job.load(0, operand_addr(0)));
     void'(job.add(OpNtt, 1, 0));
     void'(job.add(OpIntt, 2, 1));
     void'(job.store(2, result_addr(0)));
+    submit(job);
+    collect();
+    job = new(16'h0310 + k);
     void'(job.store(1, result_addr(1), 32, DomainNtt, 0));
+    submit(job);
+    collect();
+    job = new(16'h0320 + k);
     void'(job.store(1, result_addr(2), 32, DomainNtt, 1));
     submit(job);
     collect();
@@ -246,6 +337,9 @@ task test_roundtrip();
     void'(job.add(OpIntt, 3, 3));
     void'(job.add(OpIntt, 4, 4));
     void'(job.store(3, result_addr(3)));
+    submit(job);
+    collect();
+    job = new(16'h0410 + k);
     void'(job.store(4, result_addr(4)));
     submit(job);
     collect();
@@ -329,23 +423,30 @@ task test_target_busy();
   submit(job);
   collect();
 
+  // Measured from the doorbell to the record, as every target is; the span
+  // from the first lane issue is printed beside it
   job = new(16'h0801);
   void'(job.add(OpNtt, 1, 0));
   first_record = record_cycles.size();
   first_lane_cycle = 0;
   lane_cycles = 0;
   lane_count_en = 1;
+  doorbell_cycle = 0;
   submit(job);
   collect();
   lane_count_en = 0;
-  if (record_cycles.size() <= first_record || first_lane_cycle == 0) begin
-    ond_tb_report::check(0, "no lane activity or record write seen");
+  if (record_cycles.size() <= first_record || first_lane_cycle == 0 || doorbell_cycle == 0) begin
+    ond_tb_report::check(0, "no doorbell, lane activity or record write seen");
   end else begin
-    span  = record_cycles[first_record] - first_lane_cycle + 1;
+    u64_t lane_span = record_cycles[first_record] - first_lane_cycle + 1;
+    real  lane_ratio = real'(lane_cycles) / (real'(NumLanes) * real'(lane_span));
+    span  = record_cycles[first_record] - doorbell_cycle;
     ratio = real'(lane_cycles) / (real'(NumLanes) * real'(span));
-    $display("RESULT: target_busy n = %0d: %0d lane-cycles in %0d cycles, busy %0.2f%%, bound 95%%",
-             vector.n, lane_cycles, span, 100.0 * ratio);
-    ond_tb_report::check(ratio >= 0.95, $sformatf("busy ratio %0.4f below 0.95", ratio));
+    $display(
+        "RESULT: target_busy n = %0d: %0d lane-cycles in %0d cycles from doorbell to record, busy %0.2f%%, bound 95%% (from the first lane issue: %0d cycles, %0.2f%%)",
+        vector.n, lane_cycles, span, 100.0 * ratio, lane_span, 100.0 * lane_ratio);
+    ond_tb_report::check(ratio >= 0.95, $sformatf(
+                         "busy ratio %0.4f from doorbell to record, below 0.95", ratio));
   end
 
   job = new(16'h0802);

@@ -13,11 +13,14 @@ task set_ring_mask(int unsigned ring, int unsigned mask);
 endtask
 
 // Submits one job, waits for its record and checks the error code
+ond_tb_expect last_expect;
+
 task run_job(ond_tb_job job, int unsigned error, string what, int unsigned ring = 0);
   ond_tb_expect expect_q;
   current_job = what;
   submit(job, ring);
   expect_q = pending[pending.size()-1];
+  last_expect = expect_q;
   ond_tb_report::check(
       expect_q.record.error == error, $sformatf(
       "model gives %0h for %s, test expects %0h", expect_q.record.error, what, error));
@@ -280,14 +283,17 @@ task test_pointwise();
   void'(job.add(OpPmac, 4, 0, 1));
   run_job(job, ErrOk, "in-place NTT, NTT-domain ADD, SUB, PMUL, PMAC");
 
+  // Three 32-bit STOREs at n = 256 would overflow staging in the small build
   job = new(tag++, 0);
   void'(job.add(OpIntt, 4, 4));
   void'(job.store(4, result_addr(4)));
   void'(job.add(OpIntt, 2, 2));
   void'(job.store(2, result_addr(5)));
   void'(job.add(OpPmul, 3, 3, 3));
-  void'(job.store(3, result_addr(6), 32, DomainNtt, 1));
   run_job(job, ErrOk, "in-place INTT and squaring");
+  job = new(tag++, 0);
+  void'(job.store(3, result_addr(6), 32, DomainNtt, 1));
+  run_job(job, ErrOk, "STORE of the squared slot");
   foreach (expected[i]) expected[i] = mod_add(first.c[i], first.c[i], first.p);
   compare_buffer(result_addr(4), 32, expected, "PMAC gives 2ab");
   foreach (expected[i]) expected[i] = mod_add(first.a[i], first.b[i], first.p);

@@ -300,6 +300,8 @@ task test_store_fault_retry();
                  record.attempt, wrong, first, seen[first], vector.c[first]);
       end
     end else if (record.attempt == 0) begin
+      ond_tb_report::check(record.partial == 0, $sformatf(
+                           "attempt 0 ended before its commit with PARTIAL %0d", record.partial));
       if (seen != vector.a) begin
         $display("CASE: store_fault_retry: attempt 0 ended %02h (partial %0d), X no longer holds its input",
                  record.error, record.partial);
@@ -315,9 +317,13 @@ task test_store_fault_retry();
   ond_tb_report::check(store_flip_done, "bit flipped in store coefficient 128");
   if (store_flip_done) host_cover.reached(12);
   ond_tb_report::check(records != 0, "a record for the faulted job");
+  ond_tb_report::check(first_error == ErrFault, $sformatf(
+                       "flip in the staged STORE ends attempt 0 with FAULT (error %0h)", first_error));
   if (first_error == ErrFault) begin
     ond_tb_report::check(records == 2, "retry record after the FAULT record");
     if (records != 2) $display("CASE: store_fault_retry: FAULT on attempt 0 of a RETRY ring, no attempt 1 record");
+    else ond_tb_report::check(record.error == ErrOk && record.attempt == 1, $sformatf(
+                              "retry succeeds: %s", record.describe()));
   end
   ond_tb_report::check(!wrong_success, "no success record with a wrong product");
   mem.revoke(16'hC000);
@@ -673,9 +679,9 @@ task test_store_error_other_ring();
                        "failing store ends with SLVERR on command 3: %s", last_record.describe()));
   mem.unpack(result_addr(0), 32, vector.n, seen);
   for (int unsigned i = 0; i < vector.n; i++) if (seen[i] == vector.a[i] && seen[i] != 0) written++;
-  ond_tb_report::check(last_record.partial == (written != 0), $sformatf(
+  ond_tb_report::check(last_record.partial == 1, $sformatf(
                        "PARTIAL %0d with %0d coefficients written", last_record.partial, written));
-  if (last_record.partial != (written != 0))
+  if (last_record.partial != 1)
     $display("CASE: store_error_other_ring: SLVERR at byte %0d of the store, %0d coefficients written, PARTIAL %0d",
              2 * vector.n, written, last_record.partial);
   mem.clear_errors();

@@ -12,7 +12,9 @@ typedef enum int unsigned {
   FlawInvalidSource,
   FlawDomain,
   FlawOperand,
-  FlawBusError
+  FlawBusError,
+  FlawCapacity,
+  FlawOverlap
 } flaw_e;
 
 int unsigned random_buffer = 0;
@@ -49,8 +51,10 @@ function ond_tb_job random_job(int unsigned tag, int unsigned set, flaw_e flaw,
   ond_tb_param_set params = model.sets[set];
   int unsigned n = 1 << params.log_n;
   int unsigned p_bits = bit_length(params.p);
-  int unsigned count = 1 + rng.below(MaxCommands);
+  int unsigned count = (flaw == FlawCapacity) ? MaxCommands : 1 + rng.below(MaxCommands);
   int unsigned flaw_at = rng.below(count);
+  int unsigned beats = 0;
+  ond_tb_store staged[$];
   bit valid[NumSlots];
   int unsigned domain[NumSlots];
   flaw_error = ErrOk;
@@ -67,6 +71,21 @@ function ond_tb_job random_job(int unsigned tag, int unsigned set, flaw_e flaw,
     int unsigned choice = rng.below(8);
     int unsigned dst = pick_slot();
     bit flawed = (c == flaw_at) && flaw != FlawNone;
+    int unsigned store_width = p_bits + rng.below(33 - p_bits);
+    u64_t store_addr = next_buffer(1);
+
+    // Staging near its capacity: STOREs fill it, narrowed to fit unless the
+    // flaw is to overflow it
+    if (flaw == FlawCapacity && c != 0) choice = 1;
+    if (flaw == FlawOverlap && staged.size() != 0 && rng.chance(50)) choice = 0;
+    if (choice == 1) begin
+      if (flaw == FlawCapacity) begin
+        store_width = 32;
+      end else if (beats + store_beats(store_addr, store_width, n) > StagingBeats) begin
+        store_width = p_bits;
+        if (beats + store_beats(store_addr, store_width, n) > StagingBeats) choice = 0;
+      end
+    end
 
     // Commands that need a source fall back to LOAD when none fits
     if (choice == 1 && a < 0) choice = 0;
@@ -78,11 +97,18 @@ function ond_tb_job random_job(int unsigned tag, int unsigned set, flaw_e flaw,
 
     case (choice)
       1: begin
-        int unsigned width = p_bits + rng.below(33 - p_bits);
-        u64_t addr = next_buffer(1);
+        int unsigned width = store_width;
+        u64_t addr = store_addr;
         int unsigned order = (domain[a] == DomainNtt) ? rng.below(2) : 0;
+        ond_tb_store span = new();
         cmd = job.store(a, addr, width, domain[a], order);
-        if (flawed && flaw == FlawNarrowStore && p_bits > 12) begin
+        beats += store_beats(addr, width, n);
+        span.addr   = addr;
+        span.length = n * width / 8;
+        staged.push_back(span);
+        if (flaw == FlawCapacity && beats > StagingBeats) begin
+          flaw_error = ErrDescriptor;
+        end else if (flawed && flaw == FlawNarrowStore && p_bits > 12) begin
           cmd.width  = 12 + rng.below(p_bits - 12);
           flaw_error = ErrDescriptor;
         end else if (flawed && flaw == FlawBusError) begin
@@ -119,10 +145,29 @@ function ond_tb_job random_job(int unsigned tag, int unsigned set, flaw_e flaw,
         int unsigned width = 12 + rng.below(21);
         u64_t bound = (width < p_bits) ? (u64_t'(1) << width) : params.p;
         u64_t addr = next_buffer(0);
+        u64_t length = u64_t'(n) * width / 8;
         int unsigned load_domain = rng.below(2);
         int unsigned order = (load_domain == DomainNtt) ? rng.below(2) : 0;
         coef_array_t values = random_values(n, bound);
-        if (flawed && flaw == FlawOperand && width >= p_bits) begin
+
+        // Beside or over the range of an earlier STORE of this job
+        if (staged.size() != 0 && (flaw == FlawOverlap || rng.chance(30))) begin
+          ond_tb_store target = staged[rng.below(staged.size())];
+          u64_t limit = (length < target.length) ? length : target.length;
+          u64_t shared = (flaw == FlawOverlap) ? (rng.chance(50) ? 1 : 1 + rng.below(limit)) : 0;
+          u64_t candidate = rng.chance(
+              50
+          ) ? target.addr + target.length - shared : target.addr + shared - length;
+          bit clash = 0;
+          foreach (staged[i]) if (staged[i].overlaps(candidate, length)) clash = 1;
+          if (flaw == FlawOverlap || !clash) begin
+            addr = candidate;
+            if (flaw == FlawOverlap) flaw_error = ErrDescriptor;
+          end
+        end
+        if (flaw_error != ErrOk) begin
+          // The overlap is the flaw of this job
+        end else if (flawed && flaw == FlawOperand && width >= p_bits) begin
           values[rng.below(n)] = params.p + rng.below((u64_t'(1) << width) - params.p);
           flaw_error = ErrOperand;
         end else if (flawed && flaw == FlawBusError) begin
@@ -131,6 +176,7 @@ function ond_tb_job random_job(int unsigned tag, int unsigned set, flaw_e flaw,
           flaw_error = ErrSlverr;
         end
         mem.pack(addr, width, values);
+        model.forget(addr, length);
         cmd = job.load(dst, addr, width, load_domain, order);
         valid[dst] = 1;
         domain[dst] = load_domain;
@@ -200,7 +246,7 @@ task test_random_jobs();
 
   for (int unsigned j = 0; j < jobs; j++) begin
     int unsigned set = rng.below(NumSets);
-    flaw_e flaw = rng.chance(25) ? flaw_e'(1 + rng.below(FlawBusError)) : FlawNone;
+    flaw_e flaw = rng.chance(25) ? flaw_e'(1 + rng.below(FlawOverlap)) : FlawNone;
     int unsigned flaw_error;
     ond_tb_job job = random_job(tag++, set, flaw, flaw_error);
     ond_tb_expect expect_q;
