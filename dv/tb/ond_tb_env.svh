@@ -332,6 +332,7 @@ class ond_tb_env;
   `include "ond_tb_tests_random.svh"
   `include "ond_tb_tests_host.svh"
   `include "ond_tb_tests_fault.svh"
+  `include "ond_tb_tests_store.svh"
 
   // TEST SELECTION
   task run();
@@ -373,6 +374,12 @@ class ond_tb_env;
       "fault_r7_store": test_fault_r7_store();
       "fault_r10_twiddle_ecc": test_fault_r10_twiddle_ecc();
       "fault_twiddle_mid_layer": test_fault_twiddle_mid_layer();
+      "staging_fill": test_staging_fill();
+      "store_then_overwrite": test_store_then_overwrite();
+      "load_store_overlap": test_load_store_overlap();
+      "commit_wready_stall": test_commit_wready_stall();
+      "commit_slverr_other_ring": test_commit_slverr_other_ring();
+      "watchdog_register": test_watchdog_register();
       default: give_up($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
