@@ -239,6 +239,7 @@ task test_random_jobs();
   int unsigned jobs = 60;
   int unsigned tag = 16'h8000;
   int unsigned errors_seen = 0;
+  int unsigned failures;
   void'($value$plusargs("jobs=%d", jobs));
   setup_engine();
   load_params(small_case, 0);
@@ -265,6 +266,7 @@ task test_random_jobs();
           "%s: model gives %0h, generator placed %0h", what, expect_q.record.error, flaw_error));
     end
     collect_timed_out = 0;
+    failures = ond_tb_report::failed;
     collect(1, 200_000, 1);
     mem.clear_errors();
     if (collect_timed_out) begin
@@ -276,6 +278,10 @@ task test_random_jobs();
                expect_q.record.error, last_record.error, last_record.detector, last_record.command);
       foreach (job.commands[c]) $display("  command %0d: %s", c, job.commands[c].describe());
       follow_scrub();
+    end else if (ond_tb_report::failed != failures) begin
+      $display("CASE: %s: record error %0h as expected, but the scoreboard disagrees", what,
+               last_record.error);
+      foreach (job.commands[c]) $display("  command %0d: %s", c, job.commands[c].describe());
     end
     if (last_record.error != ErrOk) errors_seen++;
   end

@@ -1,8 +1,4 @@
 // STORE TEST HELPERS
-localparam logic [11:0] IdleFaultCountAddr = 12'h04C;
-localparam logic [11:0] WatchdogAddr = 12'h060;
-localparam logic [15:0] WatchdogReset = 16'h0400;
-
 // Parameters for a chosen prime with no vectors attached
 function ond_tb_case prime_case(u64_t p, int unsigned log_n);
   ond_tb_case params = new();
@@ -445,24 +441,32 @@ task test_watchdog_register();
   ond_tb_case vector = first_case(MinLogN);
   logic [31:0] value;
 
-  lite_read(WatchdogAddr, value);
-  ond_tb_report::check(value[15:0] == WatchdogReset, $sformatf("WATCHDOG reset value %h", value));
-  lite_read(IdleFaultCountAddr, value);
+  lite_read(reg_addr("OND_WATCHDOG"), value);
+  ond_tb_report::check(value[15:0] == 16'h0400, $sformatf("WATCHDOG reset value %h", value));
+  lite_read(reg_addr("OND_IDLE_FAULT_COUNT"), value);
   ond_tb_report::check(value == 0, $sformatf("IDLE_FAULT_COUNT reset value %h", value));
 
-  lite_write(WatchdogAddr, 32'h0000_A5C3);
-  lite_read(WatchdogAddr, value);
+  ond_tb_report::check(reg_constant("OND_WATCHDOG_RESET") == 32'h400,
+                       "register header gives the WATCHDOG reset value");
+  ond_tb_report::check(reg_constant("OND_STAGING_BEATS") == StagingBeats,
+                       "register header gives the staging size");
+
+  lite_write(reg_addr("OND_WATCHDOG"), 32'h0000_0000);
+  lite_read(reg_addr("OND_WATCHDOG"), value);
+  ond_tb_report::check(value[15:0] == 16'h0000, $sformatf("WATCHDOG written 0 reads %h", value));
+  lite_write(reg_addr("OND_WATCHDOG"), 32'h0000_A5C3);
+  lite_read(reg_addr("OND_WATCHDOG"), value);
   ond_tb_report::check(value[15:0] == 16'hA5C3, $sformatf("WATCHDOG written A5C3 reads %h", value));
-  lite_write(WatchdogAddr, 32'h0000_0012, 4'b0010);
-  lite_read(WatchdogAddr, value);
-  ond_tb_report::check(value[15:0] == 16'hA5C3, $sformatf(
-                       "WATCHDOG after a write of byte 1 with 00 reads %h", value));
-  lite_write(WatchdogAddr, 32'h0000_0100, 4'b0011);
-  lite_read(WatchdogAddr, value);
+  lite_write(reg_addr("OND_WATCHDOG"), 32'h0000_3C12, 4'b0010);
+  lite_read(reg_addr("OND_WATCHDOG"), value);
+  ond_tb_report::check(value[15:0] == 16'h3CC3, $sformatf(
+                       "WATCHDOG after a write of byte 1 with 3C reads %h", value));
+  lite_write(reg_addr("OND_WATCHDOG"), 32'h0000_0100, 4'b0011);
+  lite_read(reg_addr("OND_WATCHDOG"), value);
   ond_tb_report::check(value[15:0] == 16'h0100, $sformatf("WATCHDOG written 0100 reads %h", value));
 
-  lite_write(IdleFaultCountAddr, 32'hFFFF_FFFF);
-  lite_read(IdleFaultCountAddr, value);
+  lite_write(reg_addr("OND_IDLE_FAULT_COUNT"), 32'hFFFF_FFFF);
+  lite_read(reg_addr("OND_IDLE_FAULT_COUNT"), value);
   ond_tb_report::check(value == 0, $sformatf("IDLE_FAULT_COUNT after a write reads %h", value));
 
   // LIMIT stays at 256, the lowest safe value, while long bus stalls end in success
@@ -486,13 +490,13 @@ task test_watchdog_register();
   ond_tb_report::check(ond_tb_knobs::stall_done, "write stall ran");
   compare_buffer(result_addr(1), 32, vector.c, "product after the write stall");
 
-  lite_read(IdleFaultCountAddr, value);
+  lite_read(reg_addr("OND_IDLE_FAULT_COUNT"), value);
   ond_tb_report::check(value == 0, $sformatf("IDLE_FAULT_COUNT after clean jobs reads %h", value));
   lite_read(reg_addr("OND_FAULT_COUNT"), value);
   ond_tb_report::check(value == 0, $sformatf("FAULT_COUNT after clean jobs reads %h", value));
 
   // Reset brings back the reset value
   apply_reset();
-  lite_read(WatchdogAddr, value);
-  ond_tb_report::check(value[15:0] == WatchdogReset, $sformatf("WATCHDOG after reset %h", value));
+  lite_read(reg_addr("OND_WATCHDOG"), value);
+  ond_tb_report::check(value[15:0] == 16'h0400, $sformatf("WATCHDOG after reset %h", value));
 endtask
