@@ -376,6 +376,32 @@ class ond_tb_model;
     return ErrOk;
   endfunction
 
+  // STOREs of a failed job that never reached staging keep their old bytes too
+  function void unstaged_stores(ond_tb_job job, ond_tb_expect expect_q);
+    bit staged[int];
+    int unsigned n;
+    if (job.count > job.commands.size() || !sets[job.set].valid) return;
+    n = 1 << sets[job.set].log_n;
+    foreach (expect_q.stores[k]) staged[expect_q.stores[k].command] = 1;
+    for (int c = 0; c < job.count; c++) begin
+      ond_tb_command cmd = job.commands[c];
+      ond_tb_store   store;
+      if (cmd.opcode != OpStore || cmd.width < 12 || cmd.width > 32 || staged.exists(c)) continue;
+      store = new();
+      store.addr = cmd.addr;
+      store.width = cmd.width;
+      store.length = n * cmd.width / 8;
+      store.command = c;
+      store.p = sets[job.set].p;
+      store.previous = new[store.length];
+      for (int unsigned i = 0; i < store.length; i++)
+      store.previous[i] = read8(cmd.addr + u64_t'(i));
+      store.written = 0;
+      store.unchanged_end = store.length;
+      expect_q.stores.push_back(store);
+    end
+  endfunction
+
   // COMMIT
   // The STOREs go out in command order as INCR bursts of up to 16 beats that
   // never cross 4 KB. The memory answers a burst with an error if any of its
@@ -519,6 +545,7 @@ class ond_tb_model;
       end
     end
     if (error == ErrOk) error = commit(expect_q, command);
+    if (error != ErrOk) unstaged_stores(job, expect_q);
 
     expect_q.record.error = error;
     if (error != ErrOk) begin
