@@ -23,6 +23,10 @@ sequencer/ond_seq_param.sv
 sequencer/ond_seq_result.sv
 sequencer/ond_seq_recover.sv
 sequencer/ond_seq_pipe.sv
+sequencer/ond_seq_checker.sv
+sequencer/ond_seq_account.sv
+sequencer/ond_seq_ranges.sv
+sequencer/ond_seq_watchdog.sv
 sequencer/ond_seq_ctrl.sv
 sequencer/ond_seq.sv
 checker/ond_chk_horner.sv
@@ -32,10 +36,13 @@ checker/ond_chk_setup.sv
 checker/ond_chk_shadow.sv
 checker/ond_chk_bind.sv
 checker/ond_checker.sv
+dma/ond_dma_queue.sv
 dma/ond_dma_burst.sv
 dma/ond_dma_unpack.sv
 dma/ond_dma_pack.sv
 dma/ond_dma_read.sv
+dma/ond_dma_stage.sv
+dma/ond_dma_commit.sv
 dma/ond_dma_write.sv
 dma/ond_dma.sv
 regs/ond_host_regs.sv
