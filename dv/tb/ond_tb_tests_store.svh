@@ -320,32 +320,50 @@ task test_commit_wready_stall();
 endtask
 
 // Write error responses, and the beats with strobes high that follow one
-// inside [watch_first, watch_last]
+// inside [watch_first, watch_last]. A beat already waiting with WVALID high
+// when the response is taken must keep its strobes by the AXI stability
+// rule, so it is kept apart in held_beat_addr.
 u64_t error_response_cycle;
 u64_t first_strobed_cycle;
 int unsigned strobed_after_error;
 u64_t watch_first;
 u64_t watch_last;
+bit held_beat;
+u64_t held_beat_addr;
 
 task watch_write_error();
   u64_t bursts[$];
+  int unsigned beat = 0;
+  bit held_pending = 0;
   error_response_cycle = 0;
-  first_strobed_cycle  = 0;
-  strobed_after_error  = 0;
+  first_strobed_cycle = 0;
+  strobed_after_error = 0;
+  held_beat = 0;
   forever begin
     @(posedge vif.clk);
     if (tb_top.m_axi_awvalid && tb_top.m_axi_awready) bursts.push_back(tb_top.m_axi_awaddr);
-    if (tb_top.m_axi_wvalid && tb_top.m_axi_wready && bursts.size() != 0) begin
-      if (tb_top.m_axi_wstrb != 0 && error_response_cycle != 0 && bursts[0] >= watch_first &&
-          bursts[0] <= watch_last) begin
-        if (strobed_after_error == 0) first_strobed_cycle = cycle;
-        strobed_after_error++;
-      end
-      if (tb_top.m_axi_wlast) void'(bursts.pop_front());
-    end
     if (tb_top.m_axi_bvalid && tb_top.m_axi_bready && tb_top.m_axi_bresp != 2'b00 &&
         error_response_cycle == 0) begin
       error_response_cycle = cycle;
+      held_pending = tb_top.m_axi_wvalid && !tb_top.m_axi_wready;
+    end
+    if (tb_top.m_axi_wvalid && tb_top.m_axi_wready && bursts.size() != 0) begin
+      u64_t addr = (bursts[0] & ~u64_t'(AxiBytes - 1)) + u64_t'(beat) * AxiBytes;
+      bit   in_range = bursts[0] >= watch_first && bursts[0] <= watch_last;
+      if (held_pending) begin
+        held_pending = 0;
+        held_beat = tb_top.m_axi_wstrb != 0 && in_range;
+        held_beat_addr = addr;
+      end else if (tb_top.m_axi_wstrb != 0 && error_response_cycle != 0 &&
+                   error_response_cycle != cycle && in_range) begin
+        if (strobed_after_error == 0) first_strobed_cycle = cycle;
+        strobed_after_error++;
+      end
+      beat++;
+      if (tb_top.m_axi_wlast) begin
+        void'(bursts.pop_front());
+        beat = 0;
+      end
     end
   end
 endtask
@@ -367,6 +385,7 @@ task test_commit_slverr_other_ring();
   ond_tb_expect expect_q;
   int unsigned first_record;
   int unsigned wrong = 0;
+  int unsigned changed = 0;
   setup_engine();
   load_params(vector);
   lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
@@ -428,8 +447,18 @@ task test_commit_slverr_other_ring();
   end
   ond_tb_report::check(wrong == 0, $sformatf(
                        "%0d of the %0d bytes before the failing burst are wrong", wrong, written));
-  check_bytes_unchanged(failing_first, length - written, 8'h69,
-                        "failing burst and the rest of its STORE");
+  if (held_beat) begin
+    $display("INFO: beat at %h was waiting with strobes high when the SLVERR was taken",
+             held_beat_addr);
+  end
+  for (u64_t i = written; i < length; i++) begin
+    u64_t addr = first_out + i;
+    byte unsigned seen = mem.read8(addr);
+    bit in_held = held_beat && addr >= held_beat_addr && addr < held_beat_addr + AxiBytes;
+    if (seen != 8'h69 && !(in_held && seen == expect_q.stores[0].image[i])) changed++;
+  end
+  ond_tb_report::check(changed == 0, $sformatf(
+                       "failing burst and the rest of its STORE: %0d bytes changed", changed));
   check_bytes_unchanged(second_out, length, 8'h69, "STORE after the failing one");
   check_guards(first_out, length, 8'h69, "failing STORE");
   check_guards(second_out, length, 8'h69, "STORE after the failing one");
