@@ -155,7 +155,7 @@ task test_store_then_overwrite();
   doubled = new[vector.n];
   foreach (doubled[i]) doubled[i] = mod_add(vector.a[i], vector.a[i], vector.p);
 
-  // Two STOREs of 32-bit coefficients fit staging in the small build
+  // Two STOREs at n = 256 is what staging holds in the small build
   job = new(tag++);
   void'(job.load(0, operand_addr(0)));
   void'(job.store(0, result_addr(0)));
