@@ -317,8 +317,9 @@ write response of the commit has arrived.
   set if any beat with a strobe high was sent.
 - A SLVERR or DECERR on a write response of the commit ends the job with
   that error, COMMAND naming the STORE of the failing burst, and PARTIAL
-  set. Every later beat goes out with all strobes low and no further AW is
-  issued.
+  set. No further AW is issued, and every beat that has not yet raised
+  WVALID goes out with all strobes low. A beat whose WVALID is already high
+  when the response arrives keeps its strobes, as the AXI4 protocol requires.
 - The write checks cover the AW address and length registers, which drive
   ``m_axi_awaddr`` and ``m_axi_awlen`` directly, and the W register, which
   drives ``m_axi_wdata`` and holds each beat's staging check bits. Both are
