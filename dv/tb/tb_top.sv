@@ -260,13 +260,18 @@ module tb_top;
     end
   end
 
+  // POWER-ON RESET
+  // Reset falls after time 0 rather than starting low. From a random start
+  // state only a falling edge clears the registers before the first clock.
+  initial #1 tb_if.rst_n = 1'b0;
+
   // TEST
   initial begin
     string test_name;
     string cases_dir;
     u64_t seed;
     int unsigned backpressure;
-    tb_if.rst_n = 1'b0;
+    tb_if.rst_n = 1'b1;
     tb_if.dut_checks_en = 1'b1;
     tb_if.s_axil_awaddr = '0;
     tb_if.s_axil_awvalid = 1'b0;
