@@ -26,7 +26,8 @@ TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply \
                    store_fault_retry load_error_slot prefetch_discard reset_idle reset_busy \
                    record_write_error store_error_other_ring two_sets cpl_ring_full fetch_error \
                    fault_campaign fault_recovery fault_r1_resident fault_r2_select \
-                   fault_r7_store fault_r10_twiddle_ecc fault_twiddle_mid_layer
+                   fault_r7_store fault_r10_twiddle_ecc fault_twiddle_mid_layer \
+                   fault_store_flag reset_state
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 
 # The fault campaign runs 2,000 jobs, past the testbench's default watchdog

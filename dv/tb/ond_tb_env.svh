@@ -370,6 +370,8 @@ class ond_tb_env;
       "fault_r7_store": test_fault_r7_store();
       "fault_r10_twiddle_ecc": test_fault_r10_twiddle_ecc();
       "fault_twiddle_mid_layer": test_fault_twiddle_mid_layer();
+      "fault_store_flag": test_fault_store_flag();
+      "reset_state": test_reset_state();
       default: give_up($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

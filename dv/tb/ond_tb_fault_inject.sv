@@ -162,6 +162,18 @@ module ond_tb_fault_inject
                 "port lane_ctrl")
   `OND_NET_SITE(SeqBase + 41, ond_tb_env::SiteSeqNet, ond_top.lane_ctrl_check,
                 "port lane_ctrl_check")
+  `OND_NET_SITE(SeqBase + 42, ond_tb_env::SiteSeqNet, u_seq.issue, "agen issue")
+  `OND_NET_SITE(SeqBase + 43, ond_tb_env::SiteSeqNet, u_seq.issue_check, "agen issue_check")
+
+  // Bit of the store flag in an address generator's issue word
+  function automatic int unsigned store_flag_bit();
+    ond_seq_pkg::issue_t probe = '0;
+    probe.to_store = 1'b1;
+    for (int unsigned i = 0; i < $bits(probe); i++) if (probe[i]) return i;
+    return 0;
+  endfunction
+
+  initial ond_tb_env::store_flag_bit = store_flag_bit();
 
   // CHECKER REGISTERS
   `OND_FAULT_SITE(CheckerBase + 0, ond_tb_env::SiteChecker, u_checker.active_q, "checker active_q")
@@ -262,6 +274,7 @@ module ond_tb_fault_inject
       ond_tb_env::WhenLoad: seen = u_seq.ld_valid_i && u_seq.ld_ready_o;
       ond_tb_env::WhenStore: seen = u_seq.st_valid_o;
       ond_tb_env::WhenCompute: seen = compute_active();
+      ond_tb_env::WhenStoreIssue: seen = u_seq.issue_fire && u_seq.issue.to_store && !u_seq.verify_pass;
       ond_tb_env::WhenWrite: begin
         seen = 1;
         if (position_written(ond_top.sp_wr0, ond_tb_env::fault_position, lane_hit)) begin
@@ -342,6 +355,11 @@ module ond_tb_fault_inject
       if (ond_top.m_axi_rvalid_i && ond_top.m_axi_rready_o && ond_top.m_axi_rlast_i) reads_open--;
       if (ond_top.m_axi_awvalid_o && ond_top.m_axi_awready_i) writes_open++;
       if (ond_top.m_axi_bvalid_i && ond_top.m_axi_bready_o) writes_open--;
+      if (ond_top.m_axi_awvalid_o && ond_tb_env::store_aw_cycle == 0 &&
+          ond_top.m_axi_awaddr_o < ond_tb_env::watch_hi &&
+          ond_top.m_axi_awaddr_o + AxiStrbWidth * (u64_t'(ond_top.m_axi_awlen_o) + 1) > ond_tb_env::watch_lo) begin
+        ond_tb_env::store_aw_cycle = clock;
+      end
       if (u_seq.result_valid_o) ond_tb_env::note_job_end(clock);
       if (u_checker.abort_o && !abort_seen) begin
         ond_tb_env::note_detection(clock, u_checker.detector_o);

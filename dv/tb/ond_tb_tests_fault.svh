@@ -16,13 +16,15 @@ typedef enum int unsigned {
   WhenLoad,
   WhenStore,
   WhenCompute,
-  WhenWrite
+  WhenWrite,
+  WhenStoreIssue
 } fault_when_e;
 
 localparam int TwiddleStoreSite = -2;  // corrupt a twiddle word when the trigger fires
 localparam byte unsigned Prefill = 8'hA5;
 
 static bit injector_bound;
+static int unsigned store_flag_bit;  // to_store in an issue word
 static bit dut_assertions_off;  // the injector turns them off once when this is set
 static string site_names[int];
 static int unsigned site_widths[int];
@@ -54,6 +56,11 @@ static u64_t detections[$];
 static int unsigned detection_codes[$];
 static int detection_reads[$];  // AXI4 bursts outstanding at each detection
 static int detection_writes[$];
+
+// First AW toward the watched store buffer, which starts the job's commit
+static u64_t watch_lo;
+static u64_t watch_hi;
+static u64_t store_aw_cycle;
 
 // Twiddle macro corruption
 static bit twiddle_request;
@@ -92,8 +99,16 @@ static function void note_detector(int unsigned code);
   else detections_between_jobs++;
 endfunction
 
+function void watch_store(u64_t addr, u64_t length);
+  watch_lo = addr;
+  watch_hi = addr + length;
+  store_aw_cycle = 0;
+endfunction
+
 function void clear_fault_log();
   fault_armed = 0;
+  store_aw_cycle = 0;
+  watch_hi = 0;
   fault_hits = 0;
   fault_count = 1;
   fault_cycle = 0;
@@ -279,32 +294,41 @@ endtask
 
 // FAULT CAMPAIGN
 // One single-bit flip in each job, on a random site, bit and cycle. Each job
-// goes to ring 0, which does not retry, or to ring 1, which does.
+// goes to ring 0, which does not retry, or to ring 1, which does. The flip is
+// judged at the ports: by the record, the bytes in memory and a read-back of
+// every slot the job left valid.
 task test_fault_campaign();
   ond_tb_case vector = first_case(MinLogN);
   localparam u64_t HangCycles = 20_000;  // a campaign job takes under 4,000
-  localparam int unsigned StoreCommand = 4;
+  localparam int unsigned Groups = 5;
   int unsigned jobs = 2000;
   int unsigned first_job = 0;
   int unsigned tag = 16'hF000;
   u64_t job_length;
-  site_kind_e groups[5][$];
-  string group_names[5] = '{"lane", "sequencer", "checker", "scratchpad read", "twiddle read"};
-  int unsigned flips[5];
-  int unsigned reported[5];
-  int unsigned missed[5];
-  int unsigned masked[5];
-  int unsigned other[5];
-  int unsigned hangs[5];
-  int unsigned retried = 0;
-  int unsigned total_reported = 0;
+  site_kind_e groups[Groups][$];
+  string group_names[Groups] = '{"lane", "sequencer", "checker", "scratchpad read", "twiddle read"};
+  int unsigned flips[Groups];
+  int unsigned detected[Groups];
+  int unsigned missed[Groups];
+  int unsigned no_effect[Groups];
+  int unsigned hangs[Groups];
+  int unsigned other[Groups];
+  int unsigned total_detected = 0;
   int unsigned total_missed = 0;
+  int unsigned total_no_effect = 0;
+  int unsigned total_hangs = 0;
+  int unsigned total_other = 0;
+  int unsigned retried = 0;
+  int unsigned covered_detections = 0;  // success records over a detection
+  int unsigned wrong_charges = 0;
   string missed_list[$];
+  string hang_list[$];
+  string charge_list[$];
   ond_tb_job job;
   ond_tb_expect expect_q;
   ond_tb_record record;
   bit hung;
-  real coverage;
+  real ratio;
 
   if (!require_injector()) return;
 
@@ -345,7 +369,7 @@ task test_fault_campaign();
   $display("INFO: campaign job takes about %0d cycles", job_length);
 
   for (int unsigned j = first_job; j < first_job + jobs; j++) begin
-    int unsigned group = rng.below(5);
+    int unsigned group = rng.below(Groups);
     int ids[$];
     int site;
     int unsigned bit_index;
@@ -356,12 +380,12 @@ task test_fault_campaign();
     int unsigned job_owner;
     int unsigned wrong;
     int unsigned written;
+    int unsigned job_attempts = 1;
     bit changed = 0;
     bit broken = 0;
     bit fired;
+    bit commit_started;
     string what;
-    ond_tb_job check;
-    ond_tb_expect check_q;
 
     sites_of(groups[group], ids);
     site = ids[rng.below(ids.size())];
@@ -374,19 +398,36 @@ task test_fault_campaign();
     place_job(job, ring, expect_q, 0);
     job_owner = placed_owner;
     prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
     lite_write(ring_reg_addr("OND_RING_PROD", ring), ring_prod[ring] & 16'hFFFF);
     take_fault_record(record, hung, HangCycles);
     what = $sformatf("campaign job %0d on ring %0d, %s", j, ring, fault_text());
     if (hung) begin
-      $display("CASE: %s: no completion record (hang)", what);
-      ond_tb_report::check(0, {what, ": no completion record"});
-      restore_campaign();
       hangs[group]++;
+      total_hangs++;
+      hang_list.push_back(what);
+      ond_tb_report::check(0, {what, ": no completion record within the bound (hang)"});
+      restore_campaign();
+      continue;
+    end
+
+    // A record for a job whose flip has not happened yet belongs to an
+    // earlier flip
+    if (fault_cycle == 0) begin
+      wrong_charges++;
+      charge_list.push_back($sformatf("%s: record %s before the flip", what, record.describe()));
+      ond_tb_report::check(0, {what, ": record before the flip"});
+      fault_armed = 0;
+      follow_record(record);
+      mem.revoke(job_owner);
+      restore_campaign();
       continue;
     end
     fired = attempt_fired.size() != 0 && attempt_fired[0];
+    commit_started = store_aw_cycle != 0 && (detections.size() == 0 || store_aw_cycle <= detections[0]);
 
     // Invariants of every job
+    if (record.error == ErrOk && fired) covered_detections++;
     ond_tb_report::check(!(record.error == ErrOk && fired), {what, ": success record after a detection"});
     ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffer"});
     store_bytes(expect_q.stores[0], wrong, written);
@@ -404,17 +445,16 @@ task test_fault_campaign();
       ond_tb_report::check(record.detector != 0, {what, ": FAULT record without a detector"});
       ond_tb_report::check(fired, $sformatf("%s: FAULT record but abort never seen, record %s", what,
                                             record.describe()));
+      ond_tb_report::check(commit_started || written == 0, $sformatf(
+                           "%s: %0d bytes written before the commit", what, written));
       ond_tb_report::check(written == 0 || record.partial == 1, $sformatf(
                            "%s: %0d bytes written but PARTIAL clear", what, written));
-      ond_tb_report::check(written == 0 || record.command == StoreCommand, $sformatf(
-                           "%s: %0d bytes written but command %0d failed", what, written,
-                           record.command));
 
-      // A job is retried only if its STORE, the last command, had not started
-      if (ring == 1 && record.attempt == 0 && record.command == StoreCommand) begin
+      // A job is retried only if its commit had not started
+      if (ring == 1 && record.attempt == 0 && commit_started) begin
         bit arrived;
         record_within(2000, arrived);
-        ond_tb_report::check(!arrived, {what, ": retried after its STORE had started"});
+        ond_tb_report::check(!arrived, {what, ": retried after its commit had started"});
         if (arrived) broken = 1;
         follow_record(record);
       end else if (ring == 1 && record.attempt == 0) begin
@@ -422,14 +462,17 @@ task test_fault_campaign();
         bit retry_fired;
         take_fault_record(retry, hung, HangCycles);
         if (hung) begin
-          $display("CASE: %s: first attempt FAULT, no retry record", what);
-          ond_tb_report::check(0, {what, ": no retry record"});
-          restore_campaign();
           hangs[group]++;
+          total_hangs++;
+          hang_list.push_back({what, ", retry"});
+          ond_tb_report::check(0, {what, ": first attempt FAULT, no retry record (hang)"});
+          restore_campaign();
           continue;
         end
         retried++;
+        job_attempts = 2;
         retry_fired = attempt_fired.size() > 1 && attempt_fired[1];
+        if (retry.error == ErrOk && retry_fired) covered_detections++;
         if (retry.error != ErrOk) broken = 1;
         ond_tb_report::check(retry.attempt == 1 && retry.error == ErrOk && !retry_fired, $sformatf(
                              "%s: retry record %s", what, retry.describe()));
@@ -444,19 +487,31 @@ task test_fault_campaign();
     end else begin
       $display("CASE: %s: ended with error %0h (detector %0d), not a fault record", what,
                record.error, record.detector);
+      ond_tb_report::check(wrong == 0, $sformatf("%s: %0d wrong bytes reached memory", what, wrong));
       follow_record(record);
     end
 
+    fault_armed = 0;
     mem.revoke(job_owner);
 
     // Read back every slot the job left valid
     if (model.slots[0].valid && model.slots[4].valid) begin
+      ond_tb_job check = readback_job(tag++, result_addr(8));
+      ond_tb_expect check_q;
       ond_tb_record check_record;
-      check = readback_job(tag++, result_addr(8));
+      bit check_fired;
       place_job(check, 0, check_q);
       take_fault_record(check_record, hung, HangCycles);
       mem.revoke(placed_owner);
-      if (hung || check_record.error != ErrOk) begin
+      check_fired = attempt_fired.size() > job_attempts && attempt_fired[job_attempts];
+      if (!hung && check_record.error == ErrOk && check_fired) covered_detections++;
+      if (!hung && (check_fired || check_record.error == ErrFault)) begin
+        wrong_charges++;
+        charge_list.push_back($sformatf("%s: read-back job ended with %s", what,
+                                        check_record.describe()));
+        ond_tb_report::check(0, {what, ": detection charged to the read-back job"});
+        broken = 1;
+      end else if (hung || check_record.error != ErrOk) begin
         $display("CASE: %s: read-back job ended with %s", what, hung ? "a hang" : check_record.describe());
         ond_tb_report::check(0, {what, ": read-back job failed"});
         broken = 1;
@@ -473,47 +528,52 @@ task test_fault_campaign();
       end
     end
 
-    // A fault record for a job that never saw its flip means the last flip
-    // left the engine broken
-    if (record.error != ErrOk && fault_cycle == 0) begin
-      $display("CASE: %s: record %s before the flip", what, record.describe());
-      ond_tb_report::check(0, {what, ": error record before the flip"});
-      broken = 1;
-    end
-
     // Classification
     if (record.error == ErrFault && record.detector != 0) begin
-      reported[group]++;
-      total_reported++;
-    end else if (changed) begin
+      detected[group]++;
+      total_detected++;
+    end else if (record.error == ErrOk && changed) begin
       missed[group]++;
       total_missed++;
       missed_list.push_back(what);
       ond_tb_report::check(0, {what, ": wrong result with a success record"});
       broken = 1;
     end else if (record.error == ErrOk) begin
-      masked[group]++;
+      no_effect[group]++;
+      total_no_effect++;
     end else begin
       other[group]++;
+      total_other++;
       broken = 1;
     end
     if (broken) restore_campaign();
   end
 
+  // REPORT
   foreach (group_names[g]) begin
-    $display(
-        "RESULT: fault_campaign %s: %0d flips, %0d reported, %0d missed, %0d no effect, %0d other errors, %0d hangs",
-        group_names[g], flips[g], reported[g], missed[g], masked[g], other[g], hangs[g]);
+    $display("RESULT: fault_campaign %s: %0d flips, %0d detected, %0d missed, %0d no effect, %0d hangs, %0d other errors",
+             group_names[g], flips[g], detected[g], missed[g], no_effect[g], hangs[g], other[g]);
   end
   foreach (missed_list[i]) $display("RESULT: missed flip: %s", missed_list[i]);
-  // An aborted job leaves no result to compare, so every reported flip counts
-  // as one that changed the result
-  coverage = (total_reported + total_missed == 0) ? 1.0 :
-      real'(total_reported) / real'(total_reported + total_missed);
-  $display("RESULT: fault_campaign jobs %0d to %0d: %0d result-changing flips, %0d reported, %0d missed, %0.2f%% reported, %0d retried, bound 99%%",
-           first_job, first_job + jobs - 1, total_reported + total_missed, total_reported,
-           total_missed, 100.0 * coverage, retried);
-  ond_tb_report::check(coverage >= 0.99, $sformatf("%0.4f of result-changing flips reported", coverage));
+  foreach (hang_list[i]) $display("RESULT: hang: %s", hang_list[i]);
+  foreach (charge_list[i]) $display("RESULT: charged to the wrong job: %s", charge_list[i]);
+  ratio = (total_detected + total_missed + total_hangs == 0) ? 0.0 :
+      real'(total_detected) / real'(total_detected + total_missed + total_hangs);
+  $display("RESULT: fault_campaign jobs %0d to %0d: %0d detected, %0d missed, %0d no effect, %0d hangs, %0d other errors, %0d retried",
+           first_job, first_job + jobs - 1, total_detected, total_missed, total_no_effect, total_hangs,
+           total_other, retried);
+  $display("RESULT: fault_campaign ratio = detected / (detected + missed + hangs) = %0d / %0d = %0.2f%%, bound 99%%",
+           total_detected, total_detected + total_missed + total_hangs, 100.0 * ratio);
+  $display("RESULT: fault_campaign a detected flip counts whether or not it would have changed the result; other error records are outside the ratio");
+  $display("RESULT: fault_campaign %0d success records over a detection, %0d detections charged to the wrong job, %0d detections outside any job",
+           covered_detections, wrong_charges, detections_between_jobs);
+  ond_tb_report::check(total_detected + total_missed + total_hangs != 0, "fault campaign counted no flip");
+  ond_tb_report::check(ratio >= 0.99, $sformatf("fault campaign ratio %0.4f, bound 0.99", ratio));
+  ond_tb_report::check(total_hangs == 0, $sformatf("fault campaign: %0d hangs", total_hangs));
+  ond_tb_report::check(covered_detections == 0, $sformatf(
+                       "fault campaign: %0d success records over a detection", covered_detections));
+  ond_tb_report::check(wrong_charges == 0, $sformatf(
+                       "fault campaign: %0d detections charged to the wrong job", wrong_charges));
 endtask
 
 // RECOVERY
@@ -889,4 +949,114 @@ task run_twiddle_ecc(bit during_layer);
   void'(job.store(2, result_addr(1), 32, DomainNtt, 0));
   run_job(job, ErrOk, {what, ": NTT after PARAM again"});
   compare_buffer(result_addr(1), 32, vector.a_hat, "NTT after the table was rebuilt");
+endtask
+
+// STORE FLAG OF ONE ADDRESS GENERATOR
+// The store flags of the two copies are compared at issue. A flag that differs
+// for one issue must raise the counter detector within DetectCycles, before
+// the copies' later compares at the lanes and the store port could see it.
+task test_fault_store_flag();
+  ond_tb_case vector = first_case(MinLogN);
+  localparam u64_t DetectCycles = 3;
+  int unsigned tag = 16'hE800;
+  string targets[2] = '{"agen issue_check", "agen issue"};
+  if (!require_injector()) return;
+  setup_engine(32'h1);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  foreach (targets[k]) begin
+    for (int round = 0; round < 2; round++) begin
+      ond_tb_job job = new(tag++);
+      ond_tb_expect expect_q;
+      ond_tb_record record;
+      bit hung;
+      int unsigned wrong;
+      int unsigned written;
+      int site = -1;
+      int unsigned count = (round == 0) ? 1 : 1 + rng.below(vector.n / NumLanes - 2);
+      u64_t latency;
+      string what;
+      foreach (site_names[id]) if (site_names[id] == targets[k]) site = id;
+      if (site < 0) begin
+        ond_tb_report::check(0, {"no fault site ", targets[k]});
+        continue;
+      end
+
+      void'(job.load(0, operand_addr(0)));
+      void'(job.store(0, result_addr(0), 32));
+      clear_fault_log();
+      arm_fault(site, store_flag_bit, 0, WhenStoreIssue, count);
+      place_job(job, 0, expect_q, 0);
+      prefill(expect_q);
+      lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+      take_fault_record(record, hung);
+      what = $sformatf("store flag flip at store issue %0d, %s", count, fault_text());
+      if (hung) begin
+        ond_tb_report::check(0, {what, ": no completion record (hang)"});
+        recover_engine();
+        continue;
+      end
+      store_bytes(expect_q.stores[0], wrong, written);
+      ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
+      ond_tb_report::check(detections.size() != 0, {what, ": detection seen"});
+      if (fault_cycle != 0 && detections.size() != 0) begin
+        latency = detections[0] - fault_cycle;
+        $display("INFO: %s: detector %0d after %0d cycles", what, detection_codes[0], latency);
+        ond_tb_report::check(latency <= DetectCycles, $sformatf(
+                             "%s: detection %0d cycles after the flipped issue, bound %0d", what,
+                             latency, DetectCycles));
+        ond_tb_report::check(detection_codes[0] == ond_pkg::DetCounter, $sformatf(
+                             "%s: first detector %0d, expected %0d", what, detection_codes[0],
+                             ond_pkg::DetCounter));
+      end
+      ond_tb_report::check(record.error == ErrFault && record.detector == ond_pkg::DetCounter, $sformatf(
+                           "%s: record %s", what, record.describe()));
+      ond_tb_report::check(wrong == 0, $sformatf("%s: %0d wrong bytes in memory", what, wrong));
+      ond_tb_report::check(written == 0 || record.partial == 1, $sformatf(
+                           "%s: %0d bytes written but PARTIAL clear", what, written));
+      follow_record(record);
+      mem.revoke(placed_owner);
+    end
+  end
+
+  // The same job without a flip
+  begin
+    ond_tb_job job = new(tag++);
+    void'(job.load(0, operand_addr(0)));
+    void'(job.store(0, result_addr(1), 32));
+    run_job(job, ErrOk, "store without a flip");
+    compare_buffer(result_addr(1), 32, vector.a, "store without a flip");
+  end
+endtask
+
+// STATE AFTER RESET
+// Run from a random start, this shows that reset leaves every slot and both
+// parameter sets invalid whatever the registers and RAMs held before it.
+task test_reset_state();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hE900;
+  ond_tb_job job;
+  setup_engine(32'h1);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  for (int unsigned set = 0; set < NumSets; set++) begin
+    job = new(tag++, set);
+    void'(job.store(0, result_addr(0)));
+    run_job(job, ErrSetInvalid, $sformatf("store with set %0d after reset", set));
+  end
+
+  load_params(vector);
+  for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+    job = new(tag++);
+    void'(job.store(slot, result_addr(0)));
+    run_job(job, ErrSlot, $sformatf("store of slot %0d after reset", slot));
+  end
+
+  // A slot once loaded reads back
+  job = new(tag++);
+  void'(job.load(0, operand_addr(0)));
+  void'(job.store(0, result_addr(1), 32));
+  run_job(job, ErrOk, "load and store after reset");
+  compare_buffer(result_addr(1), 32, vector.a, "load and store after reset");
 endtask
