@@ -33,7 +33,19 @@ TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 # The fault campaign runs 2,000 jobs, past the testbench's default watchdog
 PLUSARGS_fault_campaign := +max_cycles=12000000
 
-.PHONY: all ci lint test elab unit top vectors synth pnr formal mutants clean
+# Random start: every top-level test of a build, and the unit tests below,
+# run once more from random register and RAM contents before reset. Each
+# build has its own fixed start seed (name:seed). The fault campaign runs 250
+# of its jobs there, because the full 2,000 would add about 15 minutes a build.
+RANDOM_START_small := ember:4711
+RANDOM_START_large := quartz:90125
+START_PLUSARGS_fault_campaign := +fault_jobs=250
+# unit:testbench top:module given random contents
+RANDOM_START_UNITS := dma:tb_dma:ond_dma \
+                      checker:tb_checker:ond_checker \
+                      agen:tb_agen:ond_seq_agen
+
+.PHONY: all ci lint test elab unit top start vectors synth pnr formal mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
@@ -85,14 +97,46 @@ $(foreach build,$(BUILDS),$(foreach pair,$(UNIT_TESTS),\
 $(foreach build,$(BUILDS),$(foreach test,$(TOP_TESTS_$(build)),\
   $(eval $(call top_rule,$(test),$(build)))))
 
+# Random-start runs log as <test>.<start name>.log beside the plain run
+start_name = $(word 1,$(subst :, ,$(RANDOM_START_$(1))))
+start_seed = $(word 2,$(subst :, ,$(RANDOM_START_$(1))))
+
+define unit_start_rule
+$(TEST_DIR)/$(4)/unit_$(2).$(call start_name,$(4)).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run unit $(1) ($(4), random start $(call start_name,$(4)))"
+	@$(SIM) -F dv/unit/$(1)/tb_$(4).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) \
+	  $(SIM_RANDOM)$(call start_seed,$(4)) $(SIM_RANDOM_SCOPE) $(3) > $$@ 2>&1; echo $$$$? > $$@.rc
+START_LOGS += $(TEST_DIR)/$(4)/unit_$(2).$(call start_name,$(4)).log
+endef
+
+define top_start_rule
+$(TEST_DIR)/$(2)/top_$(1).$(call start_name,$(2)).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run top $(1) ($(2), random start $(call start_name,$(2)))"
+	@$(SIM) -F dv/tb/tb_$(2).f $(SIM_TOP) tb_top $(SIM_SEED) $(SEED) \
+	  $(SIM_RANDOM)$(call start_seed,$(2)) $(SIM_RANDOM_SCOPE) ond_top \
+	  +test=$(1) $(PLUSARGS_$(1)) $(START_PLUSARGS_$(1)) > $$@ 2>&1; echo $$$$? > $$@.rc
+START_LOGS += $(TEST_DIR)/$(2)/top_$(1).$(call start_name,$(2)).log
+endef
+
+$(foreach build,$(BUILDS),$(foreach triple,$(RANDOM_START_UNITS),\
+  $(eval $(call unit_start_rule,$(word 1,$(subst :, ,$(triple))),$(word 2,$(subst :, ,$(triple))),\
+    $(word 3,$(subst :, ,$(triple))),$(build)))))
+$(foreach build,$(BUILDS),$(foreach test,$(TOP_TESTS_$(build)),\
+  $(eval $(call top_start_rule,$(test),$(build)))))
+
 unit: $(UNIT_LOGS)
 	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS)
 
 top: $(TOP_LOGS)
 	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(TOP_LOGS)
 
-test: $(UNIT_LOGS) $(TOP_LOGS) vectors
-	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS)
+start: $(START_LOGS)
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(START_LOGS)
+
+test: $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) vectors
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS)
 
 # The committed vector files must match what their generator writes
 vectors:
