@@ -227,6 +227,7 @@ module ond_top
       .desc_rsp_data_i (desc_rsp_data),
       .desc_rsp_last_i (desc_rsp_last),
       .desc_rsp_resp_i (desc_rsp_resp),
+      .desc_fault_i    (1'b0),
       .rec_req_valid_o (rec_req_valid),
       .rec_req_ready_i (rec_req_ready),
       .rec_req_addr_o  (rec_req_addr),
@@ -239,6 +240,11 @@ module ond_top
       .result_valid_i  (result_valid),
       .result_i        (result),
       .engine_idle_i   (seq_idle && dma_idle),
+      .idle_fault_i    (1'b0),
+      // The progress bound has no reader until the sequencer takes it
+      /* verilator lint_off PINCONNECTEMPTY */
+      .progress_limit_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .irq_o           (irq_o)
   );
 
@@ -544,6 +550,10 @@ module ond_top
       .rst_ni            (rst_ni),
       .entropy_valid_i   (entropy_valid_i),
       .entropy_ready_o   (entropy_ready_o),
+      // verilator lint_off PINCONNECTEMPTY
+      // Not taken by the sequencer and the host yet
+      .entropy_wait_o    (),
+      // verilator lint_on PINCONNECTEMPTY
       .entropy_data_i    (entropy_data_i),
       .cmd_valid_i       (chk_cmd_valid),
       .cmd_ready_o       (chk_cmd_ready),
@@ -571,8 +581,13 @@ module ond_top
       .det_counter_i     (sp_err_counter || tw_err_counter || lane_err_counter || seq_err_counter),
       .det_parity_i      (seq_err_parity),
       .det_dma_i         (dma_err_dup),
+      .job_active_i      (1'b1),
       .abort_o           (chk_abort),
       .detector_o        (chk_detector),
+      // verilator lint_off PINCONNECTEMPTY
+      // Not taken by the sequencer and the host yet
+      .idle_fault_o      (),
+      // verilator lint_on PINCONNECTEMPTY
       .clear_i           (chk_clear)
   );
 
