@@ -27,7 +27,7 @@ TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply \
                    record_write_error store_error_other_ring two_sets cpl_ring_full fetch_error \
                    fault_campaign fault_recovery fault_r1_resident fault_r2_select \
                    fault_r7_store fault_r10_twiddle_ecc fault_twiddle_mid_layer \
-                   fault_store_flag reset_state
+                   fault_store_flag reset_state fault_commit fault_aw fault_prefetch fault_counters
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 
 # The fault campaign runs 2,000 jobs, past the testbench's default watchdog
@@ -36,7 +36,7 @@ PLUSARGS_fault_campaign := +max_cycles=12000000
 # Random start: every top-level test of a build, and the unit tests below,
 # run once more from random register and RAM contents before reset. Each
 # build has its own fixed start seed (name:seed). The fault campaign runs 250
-# of its jobs there, because the full 2,000 would add about 15 minutes a build.
+# of its jobs there, because the full 2,000 would add about ten minutes a build.
 RANDOM_START_small := ember:4711
 RANDOM_START_large := quartz:90125
 START_PLUSARGS_fault_campaign := +fault_jobs=250

@@ -24,15 +24,18 @@ module ond_tb_fault_inject
   // through a port is only updated by the simulator when its driver changes,
   // so if it still holds the flipped value one cycle later it gets its old
   // value back.
-`define OND_FAULT_SITE(ID, KIND, PATH, NAME) \
-  initial ond_tb_env::add_fault_site(ID, KIND, NAME, $bits(PATH)); \
+`define OND_FLIP(ID, PATH) \
   always @(do_force) begin \
     if (active_site == (ID)) begin \
       saved = HeldBits'(PATH); \
-      held = saved ^ (HeldBits'(1) << ond_tb_env::fault_bit); \
+      held = saved ^ (HeldBits'(ond_tb_env::fault_mask) << ond_tb_env::fault_bit); \
       PATH = type(PATH)'(held[$bits(PATH)-1:0]); \
     end \
   end
+
+`define OND_FAULT_SITE(ID, KIND, PATH, NAME) \
+  initial ond_tb_env::add_fault_site(ID, KIND, NAME, $bits(PATH)); \
+  `OND_FLIP(ID, PATH)
 
 `define OND_NET_SITE(ID, KIND, PATH, NAME) \
   `OND_FAULT_SITE(ID, KIND, PATH, NAME) \
@@ -49,6 +52,8 @@ module ond_tb_fault_inject
   localparam int unsigned CheckerBase = SeqBase + 48;
   localparam int unsigned ReadBase = CheckerBase + 32;
   localparam int unsigned WireBase = ReadBase + 4;
+  localparam int unsigned StoreBase = WireBase + 8;
+  localparam int unsigned CountBase = StoreBase + 32;
 
   // LANE PIPELINE REGISTERS
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_sites
@@ -221,6 +226,17 @@ module ond_tb_fault_inject
   `OND_FAULT_SITE(CheckerBase + 23, ond_tb_env::SiteChecker, u_checker.u_combine.operand_valid_q,
                   "checker combine operand_valid_q")
 
+  // Multiplier operand copies, one per partial product
+  `OND_FAULT_SITE(CheckerBase + 24, ond_tb_env::SiteChecker, u_checker.u_combine.operand_b_q,
+                  "checker combine operand_b_q")
+  `OND_FAULT_SITE(CheckerBase + 25, ond_tb_env::SiteChecker, u_checker.u_shadow.mul_b_q,
+                  "checker shadow mul_b_q")
+  `OND_FAULT_SITE(CheckerBase + 26, ond_tb_env::SiteChecker,
+                  u_checker.gen_group[0].u_group.gen_lane[0].u_horner.sum_q, "checker horner sum_q")
+  `OND_FAULT_SITE(CheckerBase + 27, ond_tb_env::SiteChecker,
+                  u_checker.gen_group[0].u_group.gen_lane[0].u_horner.factor_q,
+                  "checker horner factor_q")
+
   // READ DATA
   `OND_NET_SITE(ReadBase + 0, ond_tb_env::SiteRead, ond_top.sp_rd_x_data,
                 "scratchpad rd_x_data")
@@ -237,11 +253,93 @@ module ond_tb_fault_inject
   `OND_NET_SITE(WireBase + 1, ond_tb_env::SiteWire, ond_top.lane_out1,
                 "wire lane_out1")
 
+  // STAGING, PACK COPIES, W AND AW REGISTERS
+  `OND_NET_SITE(StoreBase + 0, ond_tb_env::SiteStore, u_dma.u_stage.read_code,
+                "staging read data")
+  `OND_FAULT_SITE(StoreBase + 1, ond_tb_env::SiteStore, u_dma.u_stage.write_data_q,
+                  "staging write_data_q")
+  `OND_FAULT_SITE(StoreBase + 2, ond_tb_env::SiteStore, u_dma.u_stage.u_pack.buffer_q,
+                  "dma pack buffer_q")
+  `OND_FAULT_SITE(StoreBase + 3, ond_tb_env::SiteStore, u_dma.u_stage.u_pack_copy.buffer_q,
+                  "dma pack copy buffer_q")
+  `OND_FAULT_SITE(StoreBase + 4, ond_tb_env::SiteStore, u_dma.u_write.w_data_q, "dma w_data_q")
+  `OND_FAULT_SITE(StoreBase + 5, ond_tb_env::SiteStore, u_dma.u_write.w_strb_q, "dma w_strb_q")
+  `OND_FAULT_SITE(StoreBase + 6, ond_tb_env::SiteStore, u_dma.u_write.w_check_q, "dma w_check_q")
+  `OND_FAULT_SITE(StoreBase + 7, ond_tb_env::SiteStore, u_dma.u_write.aw_addr_q, "dma aw_addr_q")
+  `OND_FAULT_SITE(StoreBase + 8, ond_tb_env::SiteStore, u_dma.u_write.aw_len_q, "dma aw_len_q")
+  `OND_FAULT_SITE(StoreBase + 9, ond_tb_env::SiteStore, u_dma.u_write.aw_addr_copy_q,
+                  "dma aw_addr_copy_q")
+  `OND_FAULT_SITE(StoreBase + 10, ond_tb_env::SiteStore, u_dma.u_write.aw_len_copy_q,
+                  "dma aw_len_copy_q")
+
+  // DESCRIPTOR FETCH
+  `OND_FAULT_SITE(StoreBase + 11, ond_tb_env::SiteDescriptor, u_host.u_ring_mgr.pf_data_q,
+                  "descriptor held data")
+  `OND_FAULT_SITE(StoreBase + 12, ond_tb_env::SiteDescriptor, u_dma.u_read.desc_open_copy_q,
+                  "descriptor open flag copy")
+
+  // DUPLICATED COUNTERS AND STATE
+  // Each is flipped in the phase in which it is live.
+`define OND_COUNT_SITE(ID, PATH, NAME, PHASE) \
+  initial ond_tb_env::add_fault_site(ID, ond_tb_env::SiteCount, NAME, $bits(PATH), PHASE); \
+  `OND_FLIP(ID, PATH)
+
+  `OND_COUNT_SITE(CountBase + 0, u_dma.u_stage.write_ptr_q, "stage write_ptr_q", ond_tb_env::WhenStore)
+  `OND_COUNT_SITE(CountBase + 1, u_dma.u_stage.write_ptr_copy_q, "stage write_ptr_copy_q",
+                  ond_tb_env::WhenStore)
+  `OND_COUNT_SITE(CountBase + 2, u_dma.u_stage.read_ptr_q, "stage read_ptr_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 3, u_dma.u_stage.read_ptr_copy_q, "stage read_ptr_copy_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 4, u_dma.u_stage.entries_q, "stage entries_q", ond_tb_env::WhenStore)
+  `OND_COUNT_SITE(CountBase + 5, u_dma.u_stage.entries_copy_q, "stage entries_copy_q",
+                  ond_tb_env::WhenStore)
+  `OND_COUNT_SITE(CountBase + 6, u_dma.u_stage.u_pack.beat_index_q, "pack beat_index_q",
+                  ond_tb_env::WhenStore)
+  `OND_COUNT_SITE(CountBase + 7, u_dma.u_stage.u_pack_copy.beat_index_q, "pack copy beat_index_q",
+                  ond_tb_env::WhenStore)
+  `OND_COUNT_SITE(CountBase + 8, u_dma.u_commit.state_q, "commit state_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 9, u_dma.u_commit.state_copy_q, "commit state_copy_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 10, u_dma.u_commit.index_q, "commit index_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 11, u_dma.u_commit.index_copy_q, "commit index_copy_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 12, u_dma.u_write.store_bursts_q, "write store_bursts_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 13, u_dma.u_write.store_bursts_copy_q, "write store_bursts_copy_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 14, u_dma.u_write.w_beat_q, "write w_beat_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 15, u_dma.u_write.w_beat_copy_q, "write w_beat_copy_q",
+                  ond_tb_env::WhenCommitBeat)
+  `OND_COUNT_SITE(CountBase + 16, u_dma.u_read.load_bursts_q, "read load_bursts_q",
+                  ond_tb_env::WhenLoad)
+  `OND_COUNT_SITE(CountBase + 17, u_dma.u_read.load_bursts_copy_q, "read load_bursts_copy_q",
+                  ond_tb_env::WhenLoad)
+  `OND_COUNT_SITE(CountBase + 18, u_seq.u_pipe.credit_check_n_q, "seq credit_check_n_q",
+                  ond_tb_env::WhenStore)
+
+  // A watchdog flip may only move the point at which it fires, so the
+  // watchdog is flipped in the campaign only and need not be detected
+  `OND_FAULT_SITE(SeqBase + 44, ond_tb_env::SiteSeq, u_seq.u_watchdog.count_q, "seq watchdog count_q")
+  `OND_FAULT_SITE(SeqBase + 45, ond_tb_env::SiteSeq, u_seq.u_watchdog.last_q, "seq watchdog last_q")
+
+`undef OND_COUNT_SITE
 `undef OND_LANE_SITE
 `undef OND_FAULT_SITE
 `undef OND_NET_SITE
+`undef OND_FLIP
+
+  // DETECTION
+  logic fault_event;
+  assign fault_event = u_seq.u_ctrl.u_account.err_event_o
+      && (u_seq.u_ctrl.u_account.event_error == ErrFault);
 
   // TRIGGER
+  logic prefetch_seen = 1'b0;  // a queued job's descriptor read has been issued
+
   function automatic bit position_written(sp_req_t request, int unsigned position,
                                           output int unsigned lane_hit);
     lane_hit = 0;
@@ -275,6 +373,16 @@ module ond_tb_fault_inject
       ond_tb_env::WhenStore: seen = u_seq.st_valid_o;
       ond_tb_env::WhenCompute: seen = compute_active();
       ond_tb_env::WhenStoreIssue: seen = u_seq.issue_fire && u_seq.issue.to_store && !u_seq.verify_pass;
+      ond_tb_env::WhenCommitBeat:
+      seen = ond_tb_env::store_aw_cycle != 0 && ond_top.m_axi_wvalid_o && ond_top.m_axi_wready_i;
+      ond_tb_env::WhenAwLoaded:
+      seen = u_dma.u_write.aw_loaded_q && u_dma.u_write.aw_addr_q < ond_tb_env::watch_hi &&
+          u_dma.u_write.aw_addr_q + AxiStrbWidth * (u64_t'(u_dma.u_write.aw_len_q) + 1) >
+          ond_tb_env::watch_lo;
+      ond_tb_env::WhenAwHeld:
+      seen = ond_tb_env::store_aw_cycle != 0 && ond_top.m_axi_awvalid_o && !ond_top.m_axi_awready_i;
+      ond_tb_env::WhenPrefetch: seen = prefetch_seen;
+      ond_tb_env::WhenStagingRead: seen = u_dma.u_stage.read_pending_q;
       ond_tb_env::WhenWrite: begin
         seen = 1;
         if (position_written(ond_top.sp_wr0, ond_tb_env::fault_position, lane_hit)) begin
@@ -330,6 +438,7 @@ module ond_tb_fault_inject
         detector_seen = DetNone;
         words_taken = 0;
         reads_open = 0;
+        prefetch_seen = 1'b0;
         writes_open = 0;
         continue;
       end
@@ -355,20 +464,29 @@ module ond_tb_fault_inject
       if (ond_top.m_axi_rvalid_i && ond_top.m_axi_rready_o && ond_top.m_axi_rlast_i) reads_open--;
       if (ond_top.m_axi_awvalid_o && ond_top.m_axi_awready_i) writes_open++;
       if (ond_top.m_axi_bvalid_i && ond_top.m_axi_bready_o) writes_open--;
+      if (ond_tb_env::prefetch_hi == 0) prefetch_seen = 1'b0;
+      if (ond_tb_env::attempt_open && ond_top.m_axi_arvalid_o && ond_top.m_axi_arready_i &&
+          ond_top.m_axi_araddr_o >= ond_tb_env::prefetch_lo &&
+          ond_top.m_axi_araddr_o < ond_tb_env::prefetch_hi) begin
+        prefetch_seen = 1'b1;
+      end
       if (ond_top.m_axi_awvalid_o && ond_tb_env::store_aw_cycle == 0 &&
           ond_top.m_axi_awaddr_o < ond_tb_env::watch_hi &&
           ond_top.m_axi_awaddr_o + AxiStrbWidth * (u64_t'(ond_top.m_axi_awlen_o) + 1) > ond_tb_env::watch_lo) begin
         ond_tb_env::store_aw_cycle = clock;
       end
       if (u_seq.result_valid_o) ond_tb_env::note_job_end(clock);
-      if (u_checker.abort_o && !abort_seen) begin
-        ond_tb_env::note_detection(clock, u_checker.detector_o);
+      // A detection is the job's first FAULT event, from the checker, the
+      // DMA or the watchdog. A checker detector outside any job is counted
+      // apart.
+      if (fault_event && !abort_seen) begin
+        ond_tb_env::note_detection(clock, u_seq.u_ctrl.u_account.event_detector);
         ond_tb_env::detection_reads.push_back(reads_open);
         ond_tb_env::detection_writes.push_back(writes_open);
       end else if (u_checker.detector_o != DetNone && detector_seen == DetNone) begin
         ond_tb_env::note_detector(u_checker.detector_o);
       end
-      abort_seen = u_checker.abort_o;
+      abort_seen = fault_event;
       detector_seen = u_checker.detector_o;
 
       // One flip a request, some cycles after the job starts

@@ -8,7 +8,10 @@ typedef enum int unsigned {
   SiteChecker,
   SiteRead,
   SiteTwiddle,
-  SiteWire
+  SiteWire,
+  SiteStore,  // staging, pack copies, W and AW registers
+  SiteCount,  // duplicated counters and state, each with the phase it is live in
+  SiteDescriptor
 } site_kind_e;
 
 typedef enum int unsigned {
@@ -17,7 +20,12 @@ typedef enum int unsigned {
   WhenStore,
   WhenCompute,
   WhenWrite,
-  WhenStoreIssue
+  WhenStoreIssue,
+  WhenCommitBeat,  // W beats once the job's store has an AW
+  WhenAwLoaded,    // AW register loaded toward the watched store, AWVALID still low
+  WhenAwHeld,      // AWVALID held without AWREADY in the commit
+  WhenPrefetch,    // cycles after a queued job's descriptor read while a job runs
+  WhenStagingRead  // reads of the staging RAM
 } fault_when_e;
 
 localparam int TwiddleStoreSite = -2;  // corrupt a twiddle word when the trigger fires
@@ -29,11 +37,15 @@ static bit dut_assertions_off;  // the injector turns them off once when this is
 static string site_names[int];
 static int unsigned site_widths[int];
 static site_kind_e site_kinds[int];
+static fault_when_e site_phases[int];
 
 // Request
 static bit fault_armed;
 static int fault_site = -1;
 static int unsigned fault_bit;
+static int unsigned fault_mask = 1;  // adjacent bits flipped from fault_bit
+static u64_t prefetch_lo;
+static u64_t prefetch_hi;
 static u64_t fault_delay;
 static fault_when_e fault_when;
 static int unsigned fault_count = 1;
@@ -69,10 +81,12 @@ static bit twiddle_found;
 static int unsigned twiddle_hits;
 static string twiddle_where;
 
-static function void add_fault_site(int id, site_kind_e kind, string name, int unsigned width);
+static function void add_fault_site(int id, site_kind_e kind, string name, int unsigned width,
+                                    fault_when_e phase = WhenAny);
   site_names[id] = name;
   site_widths[id] = width;
   site_kinds[id] = kind;
+  site_phases[id] = phase;
 endfunction
 
 static function void note_job_start(u64_t clock, u64_t word);
@@ -107,6 +121,8 @@ endfunction
 
 function void clear_fault_log();
   fault_armed = 0;
+  fault_mask = 1;
+  prefetch_hi = 0;
   store_aw_cycle = 0;
   watch_hi = 0;
   fault_hits = 0;
@@ -137,8 +153,19 @@ endfunction
 function string fault_text();
   if (fault_cycle == 0) return "no flip applied";
   if (fault_applied_site == TwiddleStoreSite) return $sformatf("twiddle word %s", twiddle_where);
+  if (fault_mask != 1) begin
+    return $sformatf("%s bits %0d up (mask %0h) at cycle %0d of the job",
+                     site_names[fault_applied_site], fault_applied_bit, fault_mask,
+                     fault_cycle - job_starts[0]);
+  end
   return $sformatf("%s bit %0d at cycle %0d of the job", site_names[fault_applied_site],
                    fault_applied_bit, fault_cycle - job_starts[0]);
+endfunction
+
+function int site_named(string name);
+  foreach (site_names[id]) if (site_names[id] == name) return id;
+  ond_tb_report::check(0, {"no fault site ", name});
+  return -1;
 endfunction
 
 // FAULT TEST HELPERS
@@ -256,13 +283,18 @@ function ond_tb_job campaign_job(int unsigned tag, u64_t in_addr, u64_t out_addr
   return job;
 endfunction
 
-// Stores every slot the campaign job writes, for comparison with the model
-function ond_tb_job readback_job(int unsigned tag, u64_t base);
+// Stores every slot the campaign job writes, for comparison with the model.
+// Two jobs of two STOREs each, because four polynomials at 32 bits do not
+// fit the small build's staging together.
+function ond_tb_job readback_job(int unsigned tag, u64_t base, int unsigned part);
   ond_tb_job job = new(tag);
-  void'(job.store(0, base));
-  void'(job.store(2, base + BufferStride, 32, DomainNtt, 1));
-  void'(job.store(3, base + 2 * BufferStride, 32, DomainNtt, 0));
-  void'(job.store(4, base + 3 * BufferStride));
+  if (part == 0) begin
+    void'(job.store(0, base));
+    void'(job.store(2, base + BufferStride, 32, DomainNtt, 1));
+  end else begin
+    void'(job.store(3, base + 2 * BufferStride, 32, DomainNtt, 0));
+    void'(job.store(4, base + 3 * BufferStride));
+  end
   return job;
 endfunction
 
@@ -300,13 +332,14 @@ endtask
 task test_fault_campaign();
   ond_tb_case vector = first_case(MinLogN);
   localparam u64_t HangCycles = 20_000;  // a campaign job takes under 4,000
-  localparam int unsigned Groups = 5;
+  localparam int unsigned Groups = 6;
   int unsigned jobs = 2000;
   int unsigned first_job = 0;
   int unsigned tag = 16'hF000;
   u64_t job_length;
   site_kind_e groups[Groups][$];
-  string group_names[Groups] = '{"lane", "sequencer", "checker", "scratchpad read", "twiddle read"};
+  string group_names[Groups] = '{"lane", "sequencer", "checker", "scratchpad read", "twiddle read",
+                                 "store and commit"};
   int unsigned flips[Groups];
   int unsigned detected[Groups];
   int unsigned missed[Groups];
@@ -321,7 +354,9 @@ task test_fault_campaign();
   int unsigned retried = 0;
   int unsigned covered_detections = 0;  // success records over a detection
   int unsigned wrong_charges = 0;
+  int unsigned missing_retries = 0;
   string missed_list[$];
+  string retry_list[$];
   string hang_list[$];
   string charge_list[$];
   ond_tb_job job;
@@ -333,8 +368,11 @@ task test_fault_campaign();
   if (!require_injector()) return;
 
   // Flips break internal invariants on purpose, so the design's own
-  // assertions are turned off and only the outcome at the ports is judged
+  // assertions are turned off and only the outcome at the ports is judged.
+  // The bus protocol checker is off too, because a flip of a register that
+  // drives the bus moves its value under VALID.
   dut_assertions_off = 1;
+  vif.dut_checks_en <= 1'b0;
   void'($value$plusargs("fault_jobs=%d", jobs));
   void'($value$plusargs("fault_first=%d", first_job));
   rng = new(seed_of($sformatf("fault campaign from job %0d", first_job), seed));
@@ -343,6 +381,7 @@ task test_fault_campaign();
   groups[2] = '{SiteChecker};
   groups[3] = '{SiteRead};
   groups[4] = '{SiteTwiddle};
+  groups[5] = '{SiteStore, SiteCount};
 
   setup_engine(32'h1);
   lite_write(ring_reg_addr("OND_RING_CTRL", 1), 32'h5);
@@ -385,9 +424,14 @@ task test_fault_campaign();
     bit broken = 0;
     bit fired;
     bit commit_started;
+    bit readback_failed;
     string what;
 
     sites_of(groups[group], ids);
+    if (ids.size() == 0) begin
+      ond_tb_report::check(0, $sformatf("no %s sites to flip", group_names[group]));
+      continue;
+    end
     site = ids[rng.below(ids.size())];
     bit_index = rng.below(site_widths[site]);
     flips[group]++;
@@ -461,11 +505,24 @@ task test_fault_campaign();
         ond_tb_record retry;
         bit retry_fired;
         take_fault_record(retry, hung, HangCycles);
-        if (hung) begin
+
+        // A retry that started and never ended is a hang; one that never
+        // started is a missing retry, and the flip still counts as detected
+        if (hung && job_starts.size() > 1) begin
           hangs[group]++;
           total_hangs++;
           hang_list.push_back({what, ", retry"});
-          ond_tb_report::check(0, {what, ": first attempt FAULT, no retry record (hang)"});
+          ond_tb_report::check(0, {what, ": retry started but wrote no record (hang)"});
+          restore_campaign();
+          continue;
+        end else if (hung) begin
+          missing_retries++;
+          detected[group]++;
+          total_detected++;
+          retry_list.push_back(what);
+          ond_tb_report::check(0, {what, ": FAULT before the commit, no retry"});
+          follow_record(record);
+          mem.revoke(job_owner);
           restore_campaign();
           continue;
         end
@@ -495,15 +552,19 @@ task test_fault_campaign();
     mem.revoke(job_owner);
 
     // Read back every slot the job left valid
-    if (model.slots[0].valid && model.slots[4].valid) begin
-      ond_tb_job check = readback_job(tag++, result_addr(8));
+    readback_failed = 0;
+    for (int unsigned part = 0; part < 2; part++) begin
+      ond_tb_job check;
       ond_tb_expect check_q;
       ond_tb_record check_record;
       bit check_fired;
+      if (readback_failed || !model.slots[0].valid || !model.slots[4].valid) break;
+      check = readback_job(tag++, result_addr(8), part);
       place_job(check, 0, check_q);
       take_fault_record(check_record, hung, HangCycles);
       mem.revoke(placed_owner);
-      check_fired = attempt_fired.size() > job_attempts && attempt_fired[job_attempts];
+      check_fired = attempt_fired.size() > job_attempts + part &&
+          attempt_fired[job_attempts + part];
       if (!hung && check_record.error == ErrOk && check_fired) covered_detections++;
       if (!hung && (check_fired || check_record.error == ErrFault)) begin
         wrong_charges++;
@@ -511,10 +572,12 @@ task test_fault_campaign();
                                         check_record.describe()));
         ond_tb_report::check(0, {what, ": detection charged to the read-back job"});
         broken = 1;
+        readback_failed = 1;
       end else if (hung || check_record.error != ErrOk) begin
         $display("CASE: %s: read-back job ended with %s", what, hung ? "a hang" : check_record.describe());
         ond_tb_report::check(0, {what, ": read-back job failed"});
         broken = 1;
+        readback_failed = 1;
       end else begin
         foreach (check_q.stores[i]) begin
           if (store_mismatches(check_q.stores[i]) != 0) begin
@@ -557,6 +620,7 @@ task test_fault_campaign();
   foreach (missed_list[i]) $display("RESULT: missed flip: %s", missed_list[i]);
   foreach (hang_list[i]) $display("RESULT: hang: %s", hang_list[i]);
   foreach (charge_list[i]) $display("RESULT: charged to the wrong job: %s", charge_list[i]);
+  foreach (retry_list[i]) $display("RESULT: no retry: %s", retry_list[i]);
   ratio = (total_detected + total_missed + total_hangs == 0) ? 0.0 :
       real'(total_detected) / real'(total_detected + total_missed + total_hangs);
   $display("RESULT: fault_campaign jobs %0d to %0d: %0d detected, %0d missed, %0d no effect, %0d hangs, %0d other errors, %0d retried",
@@ -565,8 +629,8 @@ task test_fault_campaign();
   $display("RESULT: fault_campaign ratio = detected / (detected + missed + hangs) = %0d / %0d = %0.2f%%, bound 99%%",
            total_detected, total_detected + total_missed + total_hangs, 100.0 * ratio);
   $display("RESULT: fault_campaign a detected flip counts whether or not it would have changed the result; other error records are outside the ratio");
-  $display("RESULT: fault_campaign %0d success records over a detection, %0d detections charged to the wrong job, %0d detections outside any job",
-           covered_detections, wrong_charges, detections_between_jobs);
+  $display("RESULT: fault_campaign %0d success records over a detection, %0d detections charged to the wrong job, %0d detections outside any job, %0d retries missing",
+           covered_detections, wrong_charges, detections_between_jobs, missing_retries);
   ond_tb_report::check(total_detected + total_missed + total_hangs != 0, "fault campaign counted no flip");
   ond_tb_report::check(ratio >= 0.99, $sformatf("fault campaign ratio %0.4f, bound 0.99", ratio));
   ond_tb_report::check(total_hangs == 0, $sformatf("fault campaign: %0d hangs", total_hangs));
@@ -1059,4 +1123,408 @@ task test_reset_state();
   void'(job.store(0, result_addr(1), 32));
   run_job(job, ErrOk, "load and store after reset");
   compare_buffer(result_addr(1), 32, vector.a, "load and store after reset");
+endtask
+
+// STAGED STORE FAULTS
+// The existing mid-store flip runs first. Then each fault below is detected
+// before the commit, so the destination keeps every byte it held before the
+// job and the retry on the RETRY ring stores the right product.
+task test_store_fault_retry_staged();
+  test_store_fault_retry();
+  apply_reset();
+  pending.delete();
+  scoreboard.detector_events = 0;
+  mem.revoke_all_buffers();
+  model.reset();
+  store_fault_cases();
+endtask
+
+task store_fault_cases();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hEC00;
+  int unsigned half = vector.n / (2 * NumLanes);
+  string names[4] = '{"residue fault in mid-staging", "pack-copy mismatch", "staging double error",
+                      "failed store compare"};
+  string sites[4] = '{"lane 0 u_bfly_array.gen_lane[lane].u_lane.out0_q", "dma pack copy buffer_q",
+                      "staging read data", "checker horner sum_q"};
+  fault_when_e phases[4] = '{WhenStore, WhenStore, WhenStagingRead, WhenStore};
+  int unsigned counts[4] = '{half, half, 1, half};
+  int unsigned bits[4];
+  int unsigned masks[4] = '{1, 1, 3, 1};
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+
+  // Value bits sit above the residue and poison bits of an operand. The
+  // Horner sum evaluates the STORE's stream, so its flip fails the compare.
+  bits[0] = ond_pkg::ResidueWidth + 1 + 3;
+  bits[1] = 5;
+  bits[2] = 9;
+  bits[3] = 2;
+
+  setup_engine(RingEnable | RingRetry);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  foreach (names[k]) begin
+    ond_tb_job job = new(tag++);
+    ond_tb_expect expect_q;
+    ond_tb_record record;
+    ond_tb_record retry;
+    bit hung;
+    int unsigned wrong;
+    int unsigned written;
+    int unsigned strays = mem.stray_writes;
+    int site = site_named(sites[k]);
+    string what;
+    if (site < 0) continue;
+
+    void'(job.load(0, operand_addr(0)));
+    void'(job.add(OpNtt, 2, 0));
+    void'(job.add(OpIntt, 3, 2));
+    void'(job.store(3, result_addr(0) + 5, 32));
+    clear_fault_log();
+    arm_fault(site, bits[k], 0, phases[k], counts[k]);
+    fault_mask = masks[k];
+    place_job(job, 0, expect_q, 0);
+    prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+    take_fault_record(record, hung);
+    what = $sformatf("%s, %s", names[k], fault_text());
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no completion record (hang)"});
+      recover_engine();
+      continue;
+    end
+    store_bytes(expect_q.stores[0], wrong, written);
+    ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
+    ond_tb_report::check(record.error == ErrFault && record.detector != 0 && record.attempt == 0,
+                         $sformatf("%s: first record %s", what, record.describe()));
+    ond_tb_report::check(record.partial == 0, {what, ": PARTIAL clear"});
+    ond_tb_report::check(wrong == 0 && written == 0, $sformatf(
+                         "%s: %0d bytes of the destination changed by the failed attempt", what,
+                         wrong + written));
+    ond_tb_report::check(store_aw_cycle == 0 || (detections.size() != 0 &&
+                         detections[0] < store_aw_cycle), {what, ": detected before the commit"});
+
+    take_fault_record(retry, hung);
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no retry record"});
+      recover_engine();
+      continue;
+    end
+    ond_tb_report::check(retry.attempt == 1 && retry.error == ErrOk, $sformatf(
+                         "%s: retry record %s", what, retry.describe()));
+    ond_tb_report::check(store_mismatches(expect_q.stores[0]) == 0, $sformatf(
+                         "%s: retry product differs in %0d bytes", what,
+                         store_mismatches(expect_q.stores[0])));
+    ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffer"});
+    if (retry.error != ErrOk) follow_record(retry);
+    mem.revoke(placed_owner);
+  end
+endtask
+
+// FLIP IN MID-COMMIT
+// A W register flip after bytes have gone out stops the commit: the record
+// has FAULT and PARTIAL, no wrong byte lands, and the job is not retried.
+task test_fault_commit();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hED00;
+  int unsigned beats = vector.n * 4 / AxiBytes;
+  string sites[3] = '{"dma w_data_q", "dma w_strb_q", "dma w_check_q"};
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  setup_engine(RingEnable | RingRetry);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  foreach (sites[k]) begin
+    ond_tb_job job = new(tag++);
+    ond_tb_expect expect_q;
+    ond_tb_record record;
+    bit hung;
+    bit arrived;
+    int unsigned wrong;
+    int unsigned written;
+    int unsigned strays = mem.stray_writes;
+    int site = site_named(sites[k]);
+    string what;
+    if (site < 0) continue;
+
+    void'(job.load(0, operand_addr(0)));
+    void'(job.store(0, result_addr(0), 32));
+    clear_fault_log();
+    arm_fault(site, rng.below(site_widths[site]), 0, WhenCommitBeat, beats / 2);
+    place_job(job, 0, expect_q, 0);
+    prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+    take_fault_record(record, hung);
+    what = $sformatf("flip in mid-commit, %s", fault_text());
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no completion record (hang)"});
+      recover_engine();
+      continue;
+    end
+    store_bytes(expect_q.stores[0], wrong, written);
+    ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
+    ond_tb_report::check(record.error == ErrFault && record.detector != 0, $sformatf(
+                         "%s: record %s", what, record.describe()));
+    ond_tb_report::check(record.partial == 1 && written != 0, $sformatf(
+                         "%s: PARTIAL %0d with %0d bytes written", what, record.partial, written));
+    ond_tb_report::check(wrong == 0, $sformatf("%s: %0d wrong bytes in memory", what, wrong));
+    ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffer"});
+    record_within(2000, arrived);
+    ond_tb_report::check(!arrived, {what, ": retried after the commit had started"});
+    if (arrived) begin
+      take_fault_record(record, hung);
+      $display("CASE: %s: retry record %s", what, record.describe());
+    end
+    follow_record(record);
+    mem.revoke(placed_owner);
+  end
+  commit_clean_job(tag, vector);
+endtask
+
+// AW ADDRESS AND LENGTH FLIPS
+// Each register and its copy is flipped while AWVALID is low between bursts
+// and while it is held without AWREADY. Memory outside the destination must
+// not change and no wrong byte may land in it.
+task test_fault_aw();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hEE00;
+  string sites[4] = '{"dma aw_addr_q", "dma aw_len_q", "dma aw_addr_copy_q", "dma aw_len_copy_q"};
+  fault_when_e phases[2] = '{WhenAwLoaded, WhenAwHeld};
+  string phase_names[2] = '{"before AWVALID", "while AWVALID waits"};
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  setup_engine(RingEnable | RingRetry);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  foreach (sites[k]) begin
+    foreach (phases[m]) begin
+      ond_tb_job job = new(tag++);
+      ond_tb_expect expect_q;
+      ond_tb_record record;
+      bit hung;
+      bit arrived;
+      int unsigned wrong;
+      int unsigned written;
+      int unsigned strays = mem.stray_writes;
+      int site = site_named(sites[k]);
+      string what;
+      if (site < 0) continue;
+
+      // Half the ready cycles are withheld so that AWVALID waits. A flip of
+      // the held register moves AWADDR or AWLEN under AWVALID, which the
+      // protocol checker would report, so it is off for that case.
+      ond_tb_knobs::ready_percent = (phases[m] == WhenAwHeld) ? 50 : 100;
+      vif.dut_checks_en <= (phases[m] != WhenAwHeld);
+      void'(job.load(0, operand_addr(0)));
+      void'(job.store(0, result_addr(0) + 3, 32));
+      clear_fault_log();
+      arm_fault(site, rng.below(site_widths[site]), 0, phases[m], 1 + rng.below(3));
+      place_job(job, 0, expect_q, 0);
+      prefill(expect_q);
+      watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+      lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+      take_fault_record(record, hung);
+      ond_tb_knobs::ready_percent = 100;
+      vif.dut_checks_en <= 1'b1;
+      what = $sformatf("AW flip %s, %s", phase_names[m], fault_text());
+      if (hung) begin
+        ond_tb_report::check(0, {what, ": no completion record (hang)"});
+        recover_engine();
+        continue;
+      end
+      store_bytes(expect_q.stores[0], wrong, written);
+      ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
+      ond_tb_report::check(record.error == ErrFault && record.detector != 0, $sformatf(
+                           "%s: record %s", what, record.describe()));
+      ond_tb_report::check(mem.stray_writes == strays, $sformatf(
+                           "%s: %0d bytes written outside the destination", what,
+                           mem.stray_writes - strays));
+      ond_tb_report::check(wrong == 0, $sformatf("%s: %0d wrong bytes in the destination", what,
+                                                 wrong));
+      ond_tb_report::check(written == 0 || record.partial == 1, $sformatf(
+                           "%s: %0d bytes written but PARTIAL clear", what, written));
+      record_within(2000, arrived);
+      ond_tb_report::check(!arrived, {what, ": retried after the commit had started"});
+      if (arrived) take_fault_record(record, hung);
+      follow_record(record);
+      mem.revoke(placed_owner);
+    end
+  end
+  commit_clean_job(tag, vector);
+endtask
+
+// A load and store after the faults, compared with the input
+task commit_clean_job(int unsigned tag, ond_tb_case vector);
+  ond_tb_job job = new(tag);
+  void'(job.load(0, operand_addr(0)));
+  void'(job.store(0, result_addr(1), 32));
+  run_job(job, ErrOk, "load and store after the flips");
+  compare_buffer(result_addr(1), 32, vector.a, "load and store after the flips");
+endtask
+
+// FLIP DURING A DESCRIPTOR PREFETCH
+// The descriptor of a queued job is fetched again after the flip, the job
+// runs from the clean fetch and succeeds, and IDLE_FAULT_COUNT counts the
+// detection.
+task test_fault_prefetch();
+  ond_tb_case vector = first_case(MaxLogN);
+  int unsigned tag = 16'hEF00;
+  string sites[2] = '{"descriptor held data", "descriptor open flag copy"};
+  int unsigned delays[2] = '{60, 3};  // after the held words are filled, and while they arrive
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  setup_engine(RingEnable);
+  lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+  mem.pack(operand_addr(1), 32, vector.b);
+
+  foreach (sites[k]) begin
+    ond_tb_job running = multiply_job(tag++, operand_addr(0), operand_addr(1), result_addr(0));
+    ond_tb_job queued = new(tag++);
+    ond_tb_expect running_q;
+    ond_tb_expect queued_q;
+    ond_tb_record first;
+    ond_tb_record second;
+    bit hung;
+    logic [31:0] idle_before;
+    logic [31:0] idle_after;
+    int site = site_named(sites[k]);
+    string what;
+    if (site < 0) continue;
+
+    void'(queued.load(3, operand_addr(0)));
+    void'(queued.store(3, result_addr(2), 32));
+    lite_read(reg_addr("OND_IDLE_FAULT_COUNT"), idle_before);
+    clear_fault_log();
+    prefetch_lo = ring_base(1);
+    prefetch_hi = ring_base(1) + (u64_t'(DescriptorBytes) << RingSizeLog2);
+    arm_fault(site, rng.below(site_widths[site]), 0, WhenPrefetch, delays[k]);
+    place_job(running, 0, running_q, 0);
+    place_job(queued, 1, queued_q, 0);
+    prefill(queued_q);
+    lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+    wait (job_starts.size() != 0);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    take_fault_record(first, hung);
+    if (!hung) take_fault_record(second, hung);
+    what = $sformatf("flip in a descriptor prefetch, %s", fault_text());
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no completion record (hang)"});
+      recover_engine();
+      lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+      continue;
+    end
+    if (first.ring != 0) begin
+      ond_tb_record swap = first;
+      first = second;
+      second = swap;
+    end
+    lite_read(reg_addr("OND_IDLE_FAULT_COUNT"), idle_after);
+    ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
+    ond_tb_report::check(first.error == ErrOk, $sformatf("%s: running job record %s", what,
+                                                        first.describe()));
+    ond_tb_report::check(second.error == ErrOk && second.attempt == 0, $sformatf(
+                         "%s: queued job record %s", what, second.describe()));
+    ond_tb_report::check(store_mismatches(queued_q.stores[0]) == 0, {what, ": queued job result"});
+    ond_tb_report::check(store_mismatches(running_q.stores[0]) == 0, {what, ": running job result"});
+    ond_tb_report::check(idle_after == idle_before + 1, $sformatf(
+                         "%s: IDLE_FAULT_COUNT %0d, was %0d", what, idle_after, idle_before));
+    mem.revoke_all_buffers();
+  end
+endtask
+
+// COUNTERS AND STATE ON THE STORE, COMMIT AND CHECKER PATHS
+// A flip of each is detected and reported, the next job starts within 200
+// cycles of the detection and its result is right.
+task test_fault_counters();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hF100;
+  u64_t worst = 0;
+  int ids[$];
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  setup_engine(RingEnable);
+  lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+  mem.pack(operand_addr(1), 32, vector.b);
+  sites_of('{SiteCount}, ids);
+  ond_tb_report::check(ids.size() != 0, "counter sites listed");
+
+  foreach (ids[i]) begin
+    ond_tb_job job = new(tag++);
+    ond_tb_job next_job = new(tag++);
+    ond_tb_expect expect_q;
+    ond_tb_expect next_q;
+    ond_tb_record record;
+    ond_tb_record next_record;
+    bit hung;
+    u64_t latency = 0;
+    int site = ids[i];
+    int unsigned wrong;
+    int unsigned written;
+    fault_when_e when = site_phases[site];
+    string what;
+
+    void'(job.load(0, operand_addr(0)));
+    void'(job.add(OpNtt, 2, 0));
+    void'(job.add(OpIntt, 3, 2));
+    void'(job.store(3, result_addr(0), 32));
+    void'(next_job.load(5, operand_addr(1)));
+    void'(next_job.store(5, result_addr(3), 32));
+    clear_fault_log();
+    arm_fault(site, rng.below(site_widths[site]), 0, when,
+              (when == WhenCompute) ? 8 : 1 + rng.below(4));
+    place_job(job, 0, expect_q, 0);
+    prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    place_job(next_job, 1, next_q, 0);
+    lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+    wait (job_starts.size() != 0);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    take_fault_record(record, hung);
+    if (!hung) take_fault_record(next_record, hung);
+    what = $sformatf("counter flip, %s", fault_text());
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no completion record (hang)"});
+      recover_engine();
+      lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+      continue;
+    end
+    if (record.ring != 0) begin
+      ond_tb_record swap = record;
+      record = next_record;
+      next_record = swap;
+    end
+    store_bytes(expect_q.stores[0], wrong, written);
+    ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
+    ond_tb_report::check(record.error == ErrFault && record.detector != 0, $sformatf(
+                         "%s: record %s", what, record.describe()));
+    ond_tb_report::check(wrong == 0, $sformatf("%s: %0d wrong bytes in memory", what, wrong));
+    ond_tb_report::check(record.error != ErrFault || written == 0 || record.partial == 1, $sformatf(
+                         "%s: %0d bytes written but PARTIAL clear", what, written));
+    ond_tb_report::check(next_record.error == ErrOk, $sformatf("%s: next job record %s", what,
+                                                              next_record.describe()));
+    ond_tb_report::check(store_mismatches(next_q.stores[0]) == 0, {what, ": next job result"});
+    foreach (job_starts[s]) begin
+      if (latency == 0 && detections.size() != 0 && job_starts[s] > detections[0]) begin
+        latency = job_starts[s] - detections[0];
+      end
+    end
+    ond_tb_report::check(detections.size() != 0 && latency != 0 && latency <= 200, $sformatf(
+                         "%s: next job started %0d cycles after the detection, bound 200 (%0d detections, %0d starts)",
+                         what, latency, detections.size(), job_starts.size()));
+    if (latency > worst) worst = latency;
+    follow_record(record);
+    mem.revoke_all_buffers();
+  end
+  $display("RESULT: fault_counters %0d sites, worst %0d cycles from detection to next job start, bound 200",
+           ids.size(), worst);
 endtask
