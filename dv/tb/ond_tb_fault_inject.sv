@@ -411,6 +411,7 @@ module ond_tb_fault_inject
   pos_t older_word = '0;
   int unsigned words_taken = 0;
   int reads_open = 0;  // bursts, counted after this cycle's handshakes
+  u64_t burst_addrs[$];  // accepted AWs whose W beats are still to come
   int writes_open = 0;
 
   initial ond_tb_env::injector_bound = 1;
@@ -438,6 +439,7 @@ module ond_tb_fault_inject
         detector_seen = DetNone;
         words_taken = 0;
         reads_open = 0;
+        burst_addrs.delete();
         prefetch_seen = 1'b0;
         writes_open = 0;
         continue;
@@ -469,6 +471,17 @@ module ond_tb_fault_inject
           ond_top.m_axi_araddr_o >= ond_tb_env::prefetch_lo &&
           ond_top.m_axi_araddr_o < ond_tb_env::prefetch_hi) begin
         prefetch_seen = 1'b1;
+      end
+      // Strobed W beats into the watched store, by attempt
+      if (ond_top.m_axi_awvalid_o && ond_top.m_axi_awready_i) begin
+        burst_addrs.push_back(ond_top.m_axi_awaddr_o);
+      end
+      if (ond_top.m_axi_wvalid_o && ond_top.m_axi_wready_i && burst_addrs.size() != 0) begin
+        if (ond_top.m_axi_wstrb_o != '0 && burst_addrs[0] < ond_tb_env::watch_hi &&
+            burst_addrs[0] + AxiStrbWidth * 16 > ond_tb_env::watch_lo) begin
+          ond_tb_env::note_store_write();
+        end
+        if (ond_top.m_axi_wlast_o) void'(burst_addrs.pop_front());
       end
       if (ond_top.m_axi_awvalid_o && ond_tb_env::store_aw_cycle == 0 &&
           ond_top.m_axi_awaddr_o < ond_tb_env::watch_hi &&

@@ -62,6 +62,7 @@ static u64_t job_starts[$];
 static u64_t job_words[$];
 static u64_t job_ends[$];  // cycle of the sequencer's result
 static bit attempt_fired[$];
+static bit attempt_wrote[$];  // a strobed beat reached the watched store
 static bit attempt_open;
 static int unsigned detections_between_jobs;
 static u64_t detections[$];
@@ -94,6 +95,11 @@ static function void note_job_start(u64_t clock, u64_t word);
   job_starts.push_back(clock);
   job_words.push_back(word);
   attempt_fired.push_back(0);
+  attempt_wrote.push_back(0);
+endfunction
+
+static function void note_store_write();
+  if (attempt_wrote.size() != 0) attempt_wrote[attempt_wrote.size()-1] = 1;
 endfunction
 
 static function void note_job_end(u64_t clock);
@@ -133,6 +139,7 @@ function void clear_fault_log();
   job_words.delete();
   job_ends.delete();
   attempt_fired.delete();
+  attempt_wrote.delete();
   detections.delete();
   detection_codes.delete();
   detection_reads.delete();
@@ -489,10 +496,12 @@ task test_fault_campaign();
       ond_tb_report::check(record.detector != 0, {what, ": FAULT record without a detector"});
       ond_tb_report::check(fired, $sformatf("%s: FAULT record but abort never seen, record %s", what,
                                             record.describe()));
-      ond_tb_report::check(commit_started || written == 0, $sformatf(
-                           "%s: %0d bytes written before the commit", what, written));
-      ond_tb_report::check(written == 0 || record.partial == 1, $sformatf(
-                           "%s: %0d bytes written but PARTIAL clear", what, written));
+      // A retry may already be writing, so the first attempt's own beats
+      // are judged by the W channel, not by memory
+      ond_tb_report::check(commit_started || !attempt_wrote[0], {
+                           what, ": bytes written before the commit"});
+      ond_tb_report::check(!attempt_wrote[0] || record.partial == 1, {
+                           what, ": bytes written but PARTIAL clear"});
 
       // A job is retried only if its commit had not started
       if (ring == 1 && record.attempt == 0 && commit_started) begin
@@ -648,11 +657,17 @@ task test_fault_recovery();
   int unsigned tag = 16'hE000;
   u64_t worst = 0;
   string worst_what = "";
-  fault_when_e phases[3] = '{WhenCompute, WhenLoad, WhenStore};
-  string phase_names[3] = '{"compute", "load", "store"};
+  fault_when_e phases[3] = '{WhenCompute, WhenLoad, WhenCommitBeat};
+  string phase_names[3] = '{"compute", "load", "commit"};
   int lane_out = 2;  // lane 0 out0_q
+  int w_data;
 
+  // Stores reach the bus only in the commit, so the write-side case flips
+  // the W register there, with bursts still owed a response
   if (!require_injector()) return;
+  dut_assertions_off = 1;
+  w_data = site_named("dma w_data_q");
+  if (w_data < 0) return;
   setup_engine(32'h1);
   lite_write(ring_reg_addr("OND_RING_CTRL", 1), 32'h1);
   load_params(vector);
@@ -673,7 +688,7 @@ task test_fault_recovery();
       int unsigned count;
 
       ond_tb_knobs::read_latency = (phases[k] == WhenLoad) ? 40 : 10;
-      ond_tb_knobs::write_latency = (phases[k] == WhenStore) ? 60 : 2;
+      ond_tb_knobs::write_latency = (phases[k] == WhenCommitBeat) ? 60 : 2;
       job = new(tag++);
       void'(job.load(0, operand_addr(0)));
       void'(job.add(OpNtt, 2, 0));
@@ -683,11 +698,14 @@ task test_fault_recovery();
       void'(next_job.load(5, operand_addr(1)));
 
       count = (phases[k] == WhenCompute) ? 1 + rng.below(vector.n * vector.log_n / (2 * NumLanes))
-          : 16 + rng.below(vector.n / NumLanes - 32);
+          : (phases[k] == WhenLoad) ? 16 + rng.below(vector.n / NumLanes - 32)
+          : 8 + rng.below(vector.n * 4 / AxiBytes - 16);
       clear_fault_log();
-      arm_fault(lane_out, rng.below(8), 0, phases[k], count);
+      if (phases[k] == WhenCommitBeat) arm_fault(w_data, rng.below(64), 0, phases[k], count);
+      else arm_fault(lane_out, rng.below(8), 0, phases[k], count);
       place_job(job, 0, expect_q, 0);
       prefill(expect_q);
+      watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
       place_job(next_job, 1, next_q, 0);
       lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
       lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
@@ -721,7 +739,9 @@ task test_fault_recovery();
       what = $sformatf("%s, %0d read and %0d write bursts outstanding", what, detection_reads[0],
                        detection_writes[0]);
       if (phases[k] == WhenLoad) ond_tb_report::check(detection_reads[0] > 0, {what, ": reads open"});
-      if (phases[k] == WhenStore) ond_tb_report::check(detection_writes[0] > 0, {what, ": writes open"});
+      if (phases[k] == WhenCommitBeat) begin
+        ond_tb_report::check(detection_writes[0] > 0, {what, ": writes open"});
+      end
       $display("INFO: %s: next job starts %0d cycles after the detection", what, latency);
       ond_tb_report::check(latency <= 200, $sformatf(
                            "%s: next job started %0d cycles after the detection, bound 200", what,
@@ -1201,9 +1221,9 @@ task store_fault_cases();
     ond_tb_report::check(record.error == ErrFault && record.detector != 0 && record.attempt == 0,
                          $sformatf("%s: first record %s", what, record.describe()));
     ond_tb_report::check(record.partial == 0, {what, ": PARTIAL clear"});
-    ond_tb_report::check(wrong == 0 && written == 0, $sformatf(
-                         "%s: %0d bytes of the destination changed by the failed attempt", what,
-                         wrong + written));
+    ond_tb_report::check(wrong == 0 && !attempt_wrote[0], $sformatf(
+                         "%s: destination written by the failed attempt (%0d wrong bytes)", what,
+                         wrong));
     ond_tb_report::check(store_aw_cycle == 0 || (detections.size() != 0 &&
                          detections[0] < store_aw_cycle), {what, ": detected before the commit"});
 
