@@ -31,7 +31,7 @@ TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply \
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 
 # The fault campaign runs 2,000 jobs, past the testbench's default watchdog
-PLUSARGS_fault_campaign := +max_cycles=12000000
+PLUSARGS_fault_campaign := +max_cycles=30000000
 
 # Random start: every top-level test of a build, and the unit tests below,
 # run once more from random register and RAM contents before reset. Each

@@ -448,6 +448,14 @@ task test_fault_campaign();
     arm_fault(site, bit_index, delay);
     place_job(job, ring, expect_q, 0);
     job_owner = placed_owner;
+    if (expect_q.stores.size() == 0) begin
+      ond_tb_report::check(0, $sformatf("campaign job %0d: the model expects error %0h before any flip",
+                                        j, expect_q.record.error));
+      fault_armed = 0;
+      mem.revoke(job_owner);
+      restore_campaign();
+      continue;
+    end
     prefill(expect_q);
     watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
     lite_write(ring_reg_addr("OND_RING_PROD", ring), ring_prod[ring] & 16'hFFFF);
