@@ -35,11 +35,13 @@ def main() -> int:
     for name in sys.argv[2:]:
         log = pathlib.Path(name)
         test_id = f"{log.parent.name}/{log.stem}"
+        # A random-start run (top_x.<start>) is covered by the listing of its test
+        plain_id = test_id.split(".", 1)[0]
         ok, why = verdict(log)
         if ok:
             passed += 1
             state = "pass"
-        elif test_id in known:
+        elif test_id in known or plain_id in known:
             known_failed += 1
             state = "known issue"
         else:
