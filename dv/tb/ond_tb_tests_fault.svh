@@ -434,6 +434,10 @@ task test_fault_campaign();
     bit readback_failed;
     string what;
 
+    // A record that named the parameter set or the resident operand as
+    // damaged leaves them invalid, so both are rebuilt first
+    if (!model.sets[0].valid || !model.slots[1].valid) restore_campaign();
+
     sites_of(groups[group], ids);
     if (ids.size() == 0) begin
       ond_tb_report::check(0, $sformatf("no %s sites to flip", group_names[group]));
