@@ -308,8 +308,12 @@ to 16 beats that never cross 4 KB. Partial first and last beats carry strobes
 for the buffer's bytes only. The completion record is written after the last
 write response of the commit has arrived.
 
-- A detection or any other error before the commit leaves every byte of
-  memory unchanged, and staging is discarded.
+- The commit first reads every staged beat back and checks it. A double
+  error found there ends the job before any AW is issued, so memory is
+  unchanged and the job may be retried. The commit counts as started when
+  its first AW is issued.
+- A detection or any other error before the commit has started leaves every
+  byte of memory unchanged, and staging is discarded.
 - Once the commit has started it is never abandoned. A detection during the
   commit stops it: no further AW is issued, a burst whose AW is valid or
   accepted still gets exactly AWLEN + 1 beats, and every beat not yet sent
