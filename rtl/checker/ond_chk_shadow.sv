@@ -24,20 +24,57 @@ module ond_chk_shadow
     output logic     busy_o
 );
 
+  // MODULAR ADDERS
+  // Both candidates are formed in parallel on Kogge-Stone carry networks,
+  // with the three-operand sums in carry-save form. Synthesis otherwise
+  // shared one ripple adder between ADD and MAC behind the operation decode.
+  typedef logic [CoefWidth:0] wide_sum_t;
+  localparam int unsigned SumWidth = $bits(wide_sum_t);
+
+  function automatic wide_sum_t fast_add(wide_sum_t lhs, wide_sum_t rhs, logic carry_in);
+    wide_sum_t generate_bits;
+    wide_sum_t propagate_bits;
+    wide_sum_t next_generate;
+    wide_sum_t next_propagate;
+    generate_bits = lhs & rhs;
+    propagate_bits = lhs ^ rhs;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int unsigned span = 1; span < SumWidth; span = span * 2) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int unsigned index = span; index < SumWidth; index++) begin
+        next_generate[index] = generate_bits[index]
+            | (propagate_bits[index] & generate_bits[index-span]);
+        next_propagate[index] = propagate_bits[index] & propagate_bits[index-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return (lhs ^ rhs) ^ {generate_bits[SumWidth-2:0], carry_in};
+  endfunction
+
+  function automatic wide_sum_t add_three(wide_sum_t first, wide_sum_t second, wide_sum_t third);
+    wide_sum_t sum_bits;
+    wide_sum_t carry_bits;
+    sum_bits   = first ^ second ^ third;
+    carry_bits = (first & second) | (first & third) | (second & third);
+    return fast_add(sum_bits, carry_bits << 1, 1'b1);
+  endfunction
+
   function automatic coef_t add_mod(coef_t a, coef_t b, coef_t p);
-    coef_t sum;
-    logic [CoefWidth:0] reduced;
-    sum = a + b;
-    reduced = {1'b0, a} + {1'b0, b} - {1'b0, p};
+    wide_sum_t sum;
+    wide_sum_t reduced;
+    sum = fast_add(wide_sum_t'(a), wide_sum_t'(b), 1'b0);
+    reduced = add_three(wide_sum_t'(a), wide_sum_t'(b), ~wide_sum_t'(p));
     return reduced[CoefWidth] ? coef_t'(sum) : coef_t'(reduced);
   endfunction
 
   function automatic coef_t sub_mod(coef_t a, coef_t b, coef_t p);
-    logic  [CoefWidth:0] difference;
-    coef_t               corrected;
-    difference = {1'b0, a} - {1'b0, b};
-    corrected  = a - b + p;
-    return difference[CoefWidth] ? corrected : coef_t'(difference);
+    wide_sum_t difference;
+    wide_sum_t corrected;
+    difference = fast_add(wide_sum_t'(a), ~wide_sum_t'(b), 1'b1);
+    corrected  = add_three(wide_sum_t'(a), ~wide_sum_t'(b), wide_sum_t'(p));
+    return difference[CoefWidth] ? coef_t'(corrected) : coef_t'(difference);
   endfunction
 
   localparam int unsigned SlotSpace = 1 << SlotIdWidth;
@@ -79,6 +116,13 @@ module ond_chk_shadow
   // ARITHMETIC UNIT
   logic                          alu_busy_q;
   chk_op_e                       alu_op_q;
+  logic                          alu_add_q;  // decoded alu_op_q
+  logic                          alu_sub_q;
+  logic                          alu_mul_q;
+  logic                          alu_mac_q;
+  coef_t                         sum_result;
+  coef_t                         difference_result;
+  coef_t                         mac_result;
   slot_id_t                      alu_dst_q;
   coef_t                         alu_a_q;
   coef_t                         alu_b_q;
@@ -160,38 +204,44 @@ module ond_chk_shadow
     end
   end
 
+  // The result is picked by the decoded operation registers, so that the
+  // adders start straight from their operand registers.
+  assign sum_result        = add_mod(alu_a_q, alu_b_q, p_i);
+  assign difference_result = sub_mod(alu_a_q, alu_b_q, p_i);
+  assign mac_result        = add_mod(alu_d_q, product, p_i);
+
   always_comb begin
-    alu_finish = 1'b0;
-    alu_result = alu_a_q;
     unique case (alu_op_q)
-      ChkAdd: begin
-        alu_finish = alu_first_q;
-        alu_result = add_mod(alu_a_q, alu_b_q, p_i);
-      end
-      ChkSub: begin
-        alu_finish = alu_first_q;
-        alu_result = sub_mod(alu_a_q, alu_b_q, p_i);
-      end
-      ChkMul: begin
-        alu_finish = mul_line_q[MulLatency-1];
-        alu_result = product;
-      end
-      ChkMac: begin
-        alu_finish = mul_line_q[MulLatency-1];
-        alu_result = add_mod(alu_d_q, product, p_i);
-      end
-      default: begin
-        alu_finish = alu_first_q;
-        alu_result = alu_a_q;
-      end
+      ChkMul, ChkMac: alu_finish = mul_line_q[MulLatency-1];
+      default:        alu_finish = alu_first_q;
     endcase
     alu_finish = alu_finish && alu_busy_q;
+  end
+
+  always_comb begin
+    alu_result = alu_a_q;
+    if (alu_add_q) begin
+      alu_result = sum_result;
+    end
+    if (alu_sub_q) begin
+      alu_result = difference_result;
+    end
+    if (alu_mul_q) begin
+      alu_result = product;
+    end
+    if (alu_mac_q) begin
+      alu_result = mac_result;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alu_busy_q  <= 1'b0;
       alu_op_q    <= ChkCopy;
+      alu_add_q   <= 1'b0;
+      alu_sub_q   <= 1'b0;
+      alu_mul_q   <= 1'b0;
+      alu_mac_q   <= 1'b0;
       alu_dst_q   <= '0;
       alu_a_q     <= '0;
       alu_b_q     <= '0;
@@ -210,6 +260,10 @@ module ond_chk_shadow
       if (alu_start) begin
         alu_busy_q <= 1'b1;
         alu_op_q   <= op_i;
+        alu_add_q  <= op_i == ChkAdd;
+        alu_sub_q  <= op_i == ChkSub;
+        alu_mul_q  <= op_i == ChkMul;
+        alu_mac_q  <= op_i == ChkMac;
         alu_dst_q  <= dst_i;
         alu_a_q    <= shadow_view[a_i];
         alu_b_q    <= shadow_view[b_i];
