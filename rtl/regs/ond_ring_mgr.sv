@@ -156,6 +156,7 @@ module ond_ring_mgr
   logic                                         rec_push;
   rec_entry_t                                   rec_push_entry;
   logic                                         rec_load;
+  logic                                         rec_high_ready;  // upper base bits unchanged
   logic       [            1:0]                 claim_add;
   logic                                         claim_release;
   logic                                         fatal_set;
@@ -255,7 +256,8 @@ module ond_ring_mgr
 
   assign rec_push = result_valid_i || fetch_error_done;
   assign rec_push_entry = result_valid_i ? result_entry : fetch_error_entry;
-  assign rec_load = (rec_issue_ptr_q != rec_push_ptr_q) && (!rec_out_valid_q || rec_req_ready_i);
+  assign rec_load = (rec_issue_ptr_q != rec_push_ptr_q) && (!rec_out_valid_q || rec_req_ready_i)
+      && rec_high_ready;
   assign rec_done_entry = rec_buf_q[rec_done_ptr_q[RecPtrWidth-2:0]];
 
   assign fatal_set = rec_done_i && (rec_done_resp_i inside {AxiRespSlvErr, AxiRespDecErr});
@@ -471,6 +473,42 @@ module ond_ring_mgr
     end
   end
 
+  // RECORD ADDRESS
+  // The wrapped offset is added to the low base bits only, and the upper bits
+  // are taken as they are or from a register that holds them plus one, picked
+  // by the low carry. An increment in the same cycle was folded back into one
+  // long carry chain. A record waits a cycle after the upper base bits change,
+  // until that register has caught up.
+  localparam int unsigned RecLowWidth = IndexWidth + RecShift;
+  localparam int unsigned RecHighWidth = AxiAddrWidth - RecLowWidth;
+
+  typedef logic [RecHighWidth-1:0] rec_high_t;
+
+  logic      [RecLowWidth:0] rec_low_addr;
+  rec_high_t                 rec_high_addr;
+  rec_high_t                 rec_high_seen_q;  // upper base bits behind rec_high_next_q
+  rec_high_t                 rec_high_next_q;
+  addr_t                     rec_addr;
+
+  assign rec_low_addr = {1'b0, cpl_base_i[RecLowWidth-1:0]} + ((RecLowWidth + 1)'(wrap(
+      cpl_issue_q, cpl_size_i
+  )) << RecShift);
+  assign rec_high_addr = cpl_base_i[AxiAddrWidth-1:RecLowWidth];
+  assign rec_high_ready = rec_high_seen_q == rec_high_addr;
+  assign rec_addr = {
+    rec_low_addr[RecLowWidth] ? rec_high_next_q : rec_high_addr, rec_low_addr[RecLowWidth-1:0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_high_seen_q <= '0;
+      rec_high_next_q <= rec_high_t'(1);
+    end else begin
+      rec_high_seen_q <= rec_high_addr;
+      rec_high_next_q <= rec_high_addr + rec_high_t'(1);
+    end
+  end
+
   // RECORD BUFFER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -486,7 +524,7 @@ module ond_ring_mgr
       if (rec_load) begin
         rec_issue_ptr_q <= rec_issue_ptr_q + rec_ptr_t'(1);
         rec_out_valid_q <= 1'b1;
-        rec_out_addr_q  <= cpl_base_i + (addr_t'(wrap(cpl_issue_q, cpl_size_i)) << RecShift);
+        rec_out_addr_q  <= rec_addr;
       end else if (rec_req_ready_i) begin
         rec_out_valid_q <= 1'b0;
       end
@@ -555,6 +593,9 @@ module ond_ring_mgr
   `OND_ASSERT_KNOWN(DescFaultKnown, 1'b1, desc_fault_i)
   `OND_ASSERT_KNOWN(JobKnown, job_valid_o, job_o.ring)
   `OND_ASSERT_KNOWN(RecordKnown, rec_req_valid_o, rec_req_addr_o)
+  `OND_ASSERT(RecordHighNext, rec_high_next_q == rec_high_seen_q + rec_high_t'(1))
+  `OND_ASSERT(RecordAddress, rec_load |-> rec_addr == cpl_base_i + (addr_t'(wrap(
+                             cpl_issue_q, cpl_size_i)) << RecShift))
 
   for (genvar ring = 0; ring < RingCount; ring++) begin : gen_ring_checks
     `OND_ASSERT(ConsBehindIssue, (issue_index_q[ring] - cons_q[ring]) <= index_t'(RecordDepth + 1))
