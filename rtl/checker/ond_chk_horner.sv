@@ -59,15 +59,15 @@ module ond_chk_horner
   endfunction
 
   function automatic coef_t add_mod(coef_t a, coef_t b, coef_t p);
-    wide_sum_t sum;
+    coef_t     sum;
     wide_sum_t sum_bits;
     wide_sum_t carry_bits;
     wide_sum_t reduced;
-    sum = fast_add(wide_sum_t'(a), wide_sum_t'(b), 1'b0);
+    sum = coef_t'(fast_add(wide_sum_t'(a), wide_sum_t'(b), 1'b0));
     sum_bits = wide_sum_t'(a) ^ wide_sum_t'(b) ^ ~wide_sum_t'(p);
     carry_bits = (wide_sum_t'(a) & wide_sum_t'(b)) | ((wide_sum_t'(a) | wide_sum_t'(b)) & ~wide_sum_t'(p));
     reduced = fast_add(sum_bits, carry_bits << 1, 1'b1);
-    return reduced[CoefWidth] ? coef_t'(sum) : coef_t'(reduced);
+    return reduced[CoefWidth] ? sum : coef_t'(reduced);
   endfunction
 
   // LANE MODULUS

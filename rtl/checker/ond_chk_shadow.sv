@@ -62,19 +62,19 @@ module ond_chk_shadow
   endfunction
 
   function automatic coef_t add_mod(coef_t a, coef_t b, coef_t p);
-    wide_sum_t sum;
+    coef_t     sum;
     wide_sum_t reduced;
-    sum = fast_add(wide_sum_t'(a), wide_sum_t'(b), 1'b0);
+    sum = coef_t'(fast_add(wide_sum_t'(a), wide_sum_t'(b), 1'b0));
     reduced = add_three(wide_sum_t'(a), wide_sum_t'(b), ~wide_sum_t'(p));
-    return reduced[CoefWidth] ? coef_t'(sum) : coef_t'(reduced);
+    return reduced[CoefWidth] ? sum : coef_t'(reduced);
   endfunction
 
   function automatic coef_t sub_mod(coef_t a, coef_t b, coef_t p);
     wide_sum_t difference;
-    wide_sum_t corrected;
+    coef_t     corrected;
     difference = fast_add(wide_sum_t'(a), ~wide_sum_t'(b), 1'b1);
-    corrected  = add_three(wide_sum_t'(a), ~wide_sum_t'(b), wide_sum_t'(p));
-    return difference[CoefWidth] ? coef_t'(corrected) : coef_t'(difference);
+    corrected  = coef_t'(add_three(wide_sum_t'(a), ~wide_sum_t'(b), wide_sum_t'(p)));
+    return difference[CoefWidth] ? corrected : coef_t'(difference);
   endfunction
 
   localparam int unsigned SlotSpace = 1 << SlotIdWidth;

@@ -25,7 +25,10 @@ module ond_seq_ranges
   localparam int unsigned BytesWidth = PosWidth + 7;
   localparam int unsigned TotalWidth = StagingAddrWidth + 1;
 
+  localparam int unsigned HighWidth = EndWidth - BytesWidth;
+
   typedef logic [EndWidth-1:0] end_t;
+  typedef logic [HighWidth-1:0] high_t;
 
   // SELECT STAGE
   // The command words are registered before the byte range is formed, and
@@ -69,13 +72,24 @@ module ond_seq_ranges
   end
 
   // RANGE STAGE
-  logic                        first_valid_q;
-  logic [                 2:0] first_index_q;
-  logic                        first_load_q;
-  logic                        first_store_q;
-  end_t                        first_start_q;
-  end_t                        first_end_q;
-  logic [StagingAddrWidth-1:0] first_beats_q;
+  logic                         first_valid_q;
+  logic  [                 2:0] first_index_q;
+  logic                         first_load_q;
+  logic                         first_store_q;
+  end_t                         first_start_q;
+  end_t                         first_end_q;
+  logic  [StagingAddrWidth-1:0] first_beats_q;
+
+  // The end address adds the byte count to the low address bits only. The
+  // upper bits are incremented alongside and picked by the low carry, because
+  // the full-width add came out as one long chain.
+  logic  [        BytesWidth:0] low_end;
+  high_t                        high_end;
+  high_t                        high_end_next;
+
+  assign low_end       = {1'b0, select_addr_q[BytesWidth-1:0]} + {1'b0, select_bytes_q};
+  assign high_end      = high_t'(select_addr_q[AxiAddrWidth-1:BytesWidth]);
+  assign high_end_next = high_end + high_t'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -95,7 +109,7 @@ module ond_seq_ranges
         first_load_q  <= (select_opcode_q == OpLoad);
         first_store_q <= (select_opcode_q == OpStore);
         first_start_q <= EndWidth'(select_addr_q);
-        first_end_q   <= EndWidth'(select_addr_q) + EndWidth'(select_bytes_q);
+        first_end_q   <= {low_end[BytesWidth] ? high_end_next : high_end, low_end[BytesWidth-1:0]};
         first_beats_q <= store_beats(select_addr_q[LogBeatBytes-1:0], select_width_q, log_n_i);
       end
     end
