@@ -55,7 +55,9 @@ Three kinds of register are deliberately held twice or more:
   their steering registers (``*_check_inv_q``, ``*_check_n_q``, ``*_copy_q``).
 * Multiplier operand copies. Every operand of a Montgomery multiplier is held as
   four registers, one for each 16 x 16 partial product (``mul_a_q`` and
-  ``mul_b_q`` in each butterfly lane, ``t_copy_q``, ``p_inv_neg_copy_q``,
+  ``mul_b_q`` in each butterfly lane and in the checker's shadow unit,
+  ``sum_q`` and ``factor_q`` in each checker lane, ``operand_a_q`` and
+  ``operand_b_q`` in the combine stage, and ``t_copy_q``, ``p_inv_neg_copy_q``,
   ``m_copy_q`` and ``p_copy_q`` inside the multiplier).
 * Modulus copies. Each lane holds its own ``p_pre_q``, ``p_post_q``, ``p_mul_q``,
   ``p_inv_neg_q`` and ``p_residue_q``, each multiplier its own ``p_final_q``, and
@@ -63,8 +65,11 @@ Three kinds of register are deliberately held twice or more:
   register drives every adder that needs the modulus.
 
 We checked the result in ``registers.tsv``, which gives the fate of every register
-bit (kept, merged with another bit, or removed). In the last runs of both builds no
-bit of these registers is merged with another. The copy bits that are removed are
+bit (kept, merged with another bit, or removed). The name patterns of the synthesis
+script match a register's own name, not its hierarchical path. The checker lanes'
+``sum_q`` copies were missing from the patterns at first, and half of their bits were
+joined with another copy. In the last runs of both builds no bit of these registers
+is merged with another. The copy bits that are removed are
 either unread (the upper bits of the truncated low-half products) or constant, and
 their primaries are constant as well.
 
@@ -80,8 +85,8 @@ large  every equal register kept       60,269    80,492.5      −136.8
 large  only the copies kept            56,114    78,340.9      −117.7
 =====  ===========================  =========  ==========  ==========
 
-The worst slacks of these runs lie in the host and checker paths listed under
-"Failing paths", and they differ within the spread from one run to the next.
+Both comparisons were made before the timing fixes described below, and their
+worst slacks lie on paths that have since been fixed.
 
 In an earlier run that kept only the check and operand copies, the modulus copies
 of all lanes and checker lanes were joined into one register each, and the final
@@ -113,6 +118,22 @@ clock. The RTL now fixes the form of the critical arithmetic:
   one residue tree, without a residue of m and a 7 x 7 product in a row.
 * The residue generator selects between the sum and the sum plus one for its
   end-around carry instead of adding the carry in a second chain.
+
+The checker's modular adders (the Horner add and lane accumulator, the combine
+accumulator, the record part sum and the shadow unit's ADD, SUB and MAC) are built
+the same way: both candidates in parallel, x + y − p in carry-save form, and
+Kogge-Stone carry networks. The shadow unit also registers a one-hot decode of its
+operation at the start and picks its result with it. Synthesis had shared one ripple
+adder between ADD and MAC behind the operation decode, which missed the clock by
+142 ps in the small build.
+
+Two address sums are split at their low bits. The staging range check adds the byte
+count to the low address bits and picks the upper half, incremented alongside, by
+their carry. The ring manager forms the completion record address from the low base
+bits plus the wrapped offset, and takes the upper base bits either as they are or
+from a register that holds them plus one. When the increment was formed in the
+same cycle, synthesis folded it back into one carry chain. A record therefore waits one cycle after
+the upper base bits change, until the register has caught up.
 
 Synthesis still reshapes written-out adders when its estimate shows slack, so a
 Kogge-Stone network can come out partly as a chain. This is why the operand stage
@@ -146,26 +167,26 @@ Results
 The slack is from the synthesis timing report, which takes the clock as ideal,
 estimates wire load from fan-out and leaves the buffering of high fan-out nets to
 layout. Synthesis also gives an estimate of the whole design after placement, clock
-tree and buffering. That estimate meets the clock with 58 ps to spare in the small
-build and 63 ps in the large build. The report slacks move by up to about 100 ps
-from one run to the next after small RTL changes. Areas are in square micrometres
-and include the macros. A unit's worst path is the worst path that ends in it, so it
-may start in another unit.
+tree and buffering. That estimate meets the clock with 50 ps to spare in the small
+build and 68 ps in the large build. The report slacks move by up to about 250 ps
+from one run to the next after small RTL changes, also in units whose RTL did not
+change. Areas are in square micrometres and include the macros. A unit's worst path
+is the worst path that ends in it, so it may start in another unit.
 
 Small build, measured by ``make synth-small``:
 
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         10,548   1,641.9      −107.8  ``u_seq/u_ctrl/prep_index_q`` to ``u_regs/ecc_count_q``
-``u_dma``          14,893   2,175.8      +149.6  ``u_write/u_pack/width_q`` to ``u_read/u_unpack/buffer_q``
-``u_seq``          12,478   2,178.2      +111.0  ``u_ctrl/prep_index_q`` to ``u_agen/table_base_q``
-``u_param_gen``     8,340   1,317.0      +209.3  lane output ``out0_q`` to ``chain_end_q``
-``u_scratchpad``    8,483   7,794.2      +282.6  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       2,786   7,169.9      +404.1  macro read row to ``decoded_3_q``
-``u_bfly_array``   10,915   1,558.3      +250.0  ``u_seq/u_pipe/pg_active_q`` to lane 0 ``mul_b_q``
-``u_checker``      37,811   5,830.0       −97.6  ``u_shadow/alu_op_q`` to ``u_shadow/result_q``
-whole design      106,349  29,672.9      −107.8  as ``u_host``
+``u_host``         12,759   2,029.4      +155.6  ``u_ring_mgr/pf_ring_q`` to ``u_ring_mgr/pf_addr_q``
+``u_dma``          23,976   5,300.2      +146.0  ``u_read/u_unpack/width_q`` to ``u_read/u_unpack/buffer_q``
+``u_seq``          18,080   3,087.8      +142.7  ``u_ctrl/u_ranges/first_start_q`` to ``fail_index_q``
+``u_param_gen``     8,291   1,310.0      +321.4  lane 0 ``out0_q`` to ``chain_end_q``
+``u_scratchpad``    8,444   7,793.6      +231.6  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       2,807   7,173.9      +339.1  macro read row to ``decoded_3_q``
+``u_bfly_array``   10,943   1,561.2      +157.8  ``u_seq/u_pipe/pg_active_q`` to lane 0 ``early_q[1]``
+``u_checker``      40,693   6,113.9      +292.3  ``u_bind/queue_head_q`` to a group's ``fifo_q``
+whole design      126,086  34,377.6      +142.7  as ``u_seq``
 ================  =======  ========  ==========  ==========================================================
 
 Large build, measured by ``make synth-large``:
@@ -173,46 +194,51 @@ Large build, measured by ``make synth-large``:
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         10,676   1,641.8       −96.1  ``u_ring_mgr/pf_ring_q`` to ``u_ring_mgr/pf_addr_q``
-``u_dma``          42,021   6,007.8       +84.2  ``u_store_fifo/read_ptr_q`` to ``u_pack_copy/group_poison_at_q``
-``u_seq``          19,225   3,499.7      +224.9  ``u_ctrl/prep_index_q`` to ``u_agen/table_base_q``
-``u_param_gen``     9,847   1,572.7       +90.8  ``segment_q`` to ``chain_end_q``
-``u_scratchpad``   43,912  23,671.0      +161.2  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       5,587  14,312.3      +326.6  macro read data to ``decoded_3_q``
-``u_bfly_array``   59,447   8,471.6       −28.2  ``u_seq/u_pipe/lane_q`` to lane 3 ``early_q[1]``
-``u_checker``     121,400  19,155.6      −117.7  ``u_shadow/alu_op_q`` to ``u_shadow/result_q``
-whole design      312,216  78,340.9      −117.7  as ``u_checker``
+``u_host``         12,797   2,030.7      +147.6  ``u_ring_mgr/pf_ring_q`` to ``u_ring_mgr/cpl_claim_q``
+``u_dma``          53,011  10,282.3        −6.7  ``u_stage/write_data_q`` to a staging macro's ``wdata_in``
+``u_seq``          24,946   4,417.5       +38.6  ``u_ctrl/u_ranges/first_end_q`` to ``fail_index_q``
+``u_param_gen``     9,729   1,572.2       +30.9  ``state_q`` to ``imm_y_q``
+``u_scratchpad``   43,225  23,607.8      +129.1  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       5,658  14,318.5      +211.2  macro read data to ``decoded_3_q``
+``u_bfly_array``   59,315   8,461.2       +41.2  ``u_seq/u_pipe/pg_active_q`` to lane 0 ``early_q[1]``
+``u_checker``     127,909  19,856.1       +95.5  a group's ``head_q`` to a lane's ``sum_q``
+whole design      336,692  84,554.6        −6.7  as ``u_dma``
 ================  =======  ========  ==========  ==========================================================
+
+The timing fixes cost little area. Synthesized with the same settings before them,
+the merged RTL took 34,136.7 µm² (small) and 83,992.2 µm² (large), with worst
+slacks of −142.2 ps and −77.1 ps, so the fixes add 0.7% in both builds. The areas
+of the earlier rounds (29,672.9 and 78,340.9 µm²) predate the staged stores and the
+commit.
 
 Failing paths
 -------------
 
-Timing does not close in either build. These paths fail in the synthesis timing
-report of the last runs above, and none is covered by a timing exception:
+The small build meets the clock in the synthesis timing report. In the large build
+three endpoints fail, and none is covered by a timing exception:
 
-* Checker shadow ALU (small −97.6 ps, large −117.7 ps): ``u_shadow/alu_op_q`` to
-  ``u_shadow/result_q``, every bit of the result.
-* Checker combine tree (large −111.7 ps and −96.7 ps): ``u_combine/tag_line_q`` to
-  ``u_combine/part_value_o`` and to ``u_combine/acc_q``.
-* Checker Horner lanes (large, −84.9 ps to −8.8 ps): ``match_q`` and ``head_q`` of a
-  group to a lane's ``sum_q``, and a lane's ``lane_acc_q`` or product back to its
-  ``lane_acc_q`` and ``sum_o``. In the small build ``u_combine/part_id_o`` to
-  ``rob_q`` fails by 37.2 ps.
-* Result ECC count into the host (small −107.8 ps): ``u_seq/u_ctrl/prep_index_q`` to
-  ``u_host/u_regs/ecc_count_q``. The count leaves ``u_seq`` through many levels of
-  logic and is added in the same cycle.
-* Descriptor address in the ring manager (large −96.1 ps): ``pf_ring_q`` to
-  ``pf_addr_q``, the selected ring base plus the wrapped index in one cycle.
-* Butterfly operand stage (large −28.2 ps and −18.7 ps, lane 3): the lane control
-  ``u_seq/u_pipe/lane_q`` to ``early_q[1]`` and ``mul_b_q``, through the operand
-  select and the pre-adder. This path passed in the two runs before the last one,
-  so it sits within the run-to-run spread. A lasting fix needs the operand select
-  taken out of this cycle, either with the lane control one cycle earlier from the
-  sequencer so that the lanes can register decoded selects, or with the early sum
-  (``early_q``) formed one cycle later.
+* DMA staging write (large −6.7 ps): ``u_dma/u_stage/write_data_q`` through the
+  SECDED encoder to bit 24 of the write data of the three column-2 staging macros.
+  The encoder's XOR trees come out as small full-adder cells that drive the macro
+  pins. This path failed by 18.6 ps on the merged RTL before our changes, which did
+  not touch it.
 
-No register of a Montgomery multiplier, in the lanes or in the checker, is among
-the failing endpoints of either build.
+Three more paths have failed in single runs and passed in the last ones, so they
+sit within the run-to-run spread:
+
+* Butterfly residue predictor (large −37.4 ps): the multiplier quotient
+  ``u_mont_mul/m_q`` through the quotient residue tree to ``u_predict/final_q``.
+  A lasting fix would compress the quotient a stage earlier.
+* DMA read unpack (small −98.5 ps): ``u_read/u_unpack/width_q`` to
+  ``u_read/u_unpack/buffer_q``.
+* Butterfly operand stage: the lane control ``u_seq/u_pipe/lane_q`` through the
+  operand select to ``early_q[1]`` and ``mul_b_q`` (large −28.2 ps in an earlier
+  round). A lasting fix needs the operand select taken out of this cycle, with the
+  lane control one cycle earlier from the sequencer so that the lanes can register
+  decoded selects.
+
+No register of the checker, the host or the sequencer is among the failing
+endpoints of any run since the fixes above.
 
 Layout
 ------
