@@ -211,10 +211,11 @@ module ond_chk_shadow
   assign mac_result        = add_mod(alu_d_q, product, p_i);
 
   always_comb begin
-    unique case (alu_op_q)
-      ChkMul, ChkMac: alu_finish = mul_line_q[MulLatency-1];
-      default:        alu_finish = alu_first_q;
-    endcase
+    if (alu_op_q == ChkMul || alu_op_q == ChkMac) begin
+      alu_finish = mul_line_q[MulLatency-1];
+    end else begin
+      alu_finish = alu_first_q;
+    end
     alu_finish = alu_finish && alu_busy_q;
   end
 
