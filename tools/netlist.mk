@@ -1,0 +1,11 @@
+# Commands of the equivalence check and the gate-level simulation
+
+# Synthesis that also writes its inner stages, the hints of the equivalence check
+EQUIV_SYNTH  := gatesyn tools/netlist_synth.tcl
+EQUIV_JOB    := tools/equiv_job.sh
+EQUIV_BUDGET_S ?= 5400
+
+# The cell models' timing paths and checks are left out, so the netlist runs
+# with zero delay from unknown values.
+GLS_OPTIONS  := -nospecify
+GLS_FLIP     := +flip=
