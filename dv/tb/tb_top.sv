@@ -234,6 +234,8 @@ module tb_top;
           end
         end
 
+        // Lane control fields have no names in a netlist
+`ifndef OND_NETLIST
         active = 0;
         for (int lane = 0; lane < NumLanes; lane++) begin
           if (dut.u_bfly_array.ctrl_i[lane].valid === 1'b1) active++;
@@ -242,6 +244,7 @@ module tb_top;
           if (env.first_lane_cycle == 0) env.first_lane_cycle = cycle;
           env.lane_cycles += u64_t'(active);
         end
+`endif
 
         if (dut.u_bfly_array.err_residue_o === 1'b1 || dut.u_bfly_array.err_counter_o === 1'b1) begin
           env.scoreboard.detector_events++;
@@ -287,7 +290,10 @@ module tb_top;
     if ($value$plusargs("backpressure=%d", backpressure)) env.set_backpressure(backpressure);
     env.use_irq = $test$plusargs("irq");
     env.verbose = $test$plusargs("verbose");
+    // The netlist flip tests drive the environment themselves
+`ifndef OND_NETLIST_FLIP
     env.run();
+`endif
   end
 
   // WATCHDOG
