@@ -7,6 +7,7 @@ PYTHON     ?= python3
 SEED       ?= 1
 
 include tools/flow.mk
+include tools/netlist.mk
 
 # unit:testbench top
 UNIT_TESTS := bankmap:tb_bankmap \
@@ -189,6 +190,101 @@ mutants:
 formal:
 	sby -f -d $(BUILD_DIR)/formal/ring_bmc formal/ring/ring.sby bmc
 	sby -f -d $(BUILD_DIR)/formal/ring_cover formal/ring/ring.sby cover
+
+# NETLIST CHECKS
+# Release checks of the synthesized netlists and the routed units, outside
+# continuous integration. A netlist that is missing is synthesized with its
+# inner stages, which guide the equivalence check and leave the netlist as
+# make synth writes it.
+NETLIST_DIR  := $(BUILD_DIR)/netlist
+FLIP_KINDS   := agen pipe burst pack
+GLS_TEST     ?= param_and_multiply
+GLS_CELLS     = $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+                $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
+
+# Layout results of each unit (make pnr), and the RTL they were built from
+PNR_ROOT     ?= $(BUILD_DIR)/pnr
+PNR_RTL      ?= rtl
+PNR_UNITS    := $(foreach pair,$(SYNTH_UNITS),$(word 2,$(subst :, ,$(pair))))
+
+.PHONY: netlist equiv gls flips equiv-pnr
+.PHONY: $(addprefix equiv-,$(BUILDS)) $(addprefix gls-,$(BUILDS))
+
+netlist: equiv gls flips
+
+$(SYNTH_DIR)/%/ond_top.v $(SYNTH_DIR)/%/registers.tsv $(SYNTH_DIR)/%/stages/hints.lec:
+	@mkdir -p $(SYNTH_DIR)/$*
+	$(EQUIV_SYNTH) $(SYNTH_DIR)/$*/stages ond_top rtl/ond_$*.f syn/ond_top.sdc \
+	  $(SYNTH_DIR)/$* $(ASAP7_PLATFORM) $(SYNTH_UNITS) > $(SYNTH_DIR)/$*/synth.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
+
+# Equivalence of each build, whole
+equiv: $(addprefix equiv-,$(BUILDS))
+
+$(addprefix equiv-,$(BUILDS)): equiv-%: $(SYNTH_DIR)/%/stages/hints.lec
+	@mkdir -p $(NETLIST_DIR)/$*
+	$(EQUIV_JOB) $(NETLIST_DIR)/$*/equiv ond_top rtl/ond_$*.f $(SYNTH_DIR)/$*/ond_top.v \
+	  $(SYNTH_DIR)/$*/stages $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+
+# The testbench reaches ports of the units by their bus names
+$(NETLIST_DIR)/%/ond_top.v: $(SYNTH_DIR)/%/ond_top.v
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/netlist/bus_view.py $< $@
+
+$(NETLIST_DIR)/%/flip_sites.svh: $(SYNTH_DIR)/%/registers.tsv
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/netlist/flip_sites.py $< $@
+
+# One top-level test on each netlist, from unknown values
+gls: $(addprefix gls-,$(BUILDS))
+
+$(addprefix gls-,$(BUILDS)): gls-%: $(NETLIST_DIR)/%/ond_top.v
+	@echo "run netlist $(GLS_TEST) ($*)"
+	@$(SIM) -F dv/netlist/tb_$*.f $< $(GLS_CELLS) $(GLS_OPTIONS) $(SIM_TOP) tb_top \
+	  $(SIM_SEED) $(SEED) +test=$(GLS_TEST) > $(NETLIST_DIR)/$*/gls_$(GLS_TEST).log 2>&1 \
+	  || { tail -20 $(NETLIST_DIR)/$*/gls_$(GLS_TEST).log; exit 1; }
+	@grep -h "^RESULT: control\|passed," $(NETLIST_DIR)/$*/gls_$(GLS_TEST).log
+
+# One flip of each kind of check copy in each netlist
+define flip_rule
+flip-$(1)-$(2): $(NETLIST_DIR)/$(2)/ond_top.v $(NETLIST_DIR)/$(2)/flip_sites.svh
+	@echo "run netlist flip $(1) ($(2))"
+	@$$(SIM) -F dv/netlist/tb_flip.f -F dv/netlist/tb_$(2).f +incdir+$(NETLIST_DIR)/$(2) \
+	  $(NETLIST_DIR)/$(2)/ond_top.v $$(GLS_CELLS) $$(GLS_OPTIONS) $$(SIM_TOP) tb_top \
+	  $$(SIM_SEED) $$(SEED) +test=netlist_flip_$(1) $$(GLS_FLIP)$(1) > $(NETLIST_DIR)/$(2)/flip_$(1).log 2>&1 \
+	  || { tail -20 $(NETLIST_DIR)/$(2)/flip_$(1).log; exit 1; }
+	@grep -h "^RESULT: netlist flip" $(NETLIST_DIR)/$(2)/flip_$(1).log
+FLIP_TARGETS += flip-$(1)-$(2)
+endef
+
+$(foreach build,$(BUILDS),$(foreach kind,$(FLIP_KINDS),\
+  $(eval $(call flip_rule,$(kind),$(build)))))
+
+.PHONY: $(FLIP_TARGETS)
+flips: $(FLIP_TARGETS)
+
+# Equivalence of every routed unit found under PNR_ROOT, each against its
+# own synthesis with stages (make equiv-pnr PNR_ROOT=... PNR_RTL=...)
+define equiv_pnr_rule
+equiv-pnr-$(1)-$(2):
+	@mkdir -p $(NETLIST_DIR)/pnr/$(1)/$(2)/synth
+	@test -f "$$(firstword $$(wildcard $(PNR_ROOT)/$(1)/$(2)/results/asap7/*/$(1)/6_final.v))" \
+	  || { echo "no routed netlist of $(2) ($(1)) under $(PNR_ROOT)"; exit 1; }
+	$$(EQUIV_SYNTH) $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/stages $(2) $(PNR_RTL)/ond_$(1).f \
+	  syn/ond_top.sdc $(NETLIST_DIR)/pnr/$(1)/$(2)/synth $$(ASAP7_PLATFORM) \
+	  > $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/synth.log 2>&1 \
+	  || { tail -20 $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/synth.log; exit 1; }
+	$$(EQUIV_JOB) $(NETLIST_DIR)/pnr/$(1)/$(2)/equiv $(2) $(PNR_RTL)/ond_$(1).f \
+	  $$(firstword $$(wildcard $(PNR_ROOT)/$(1)/$(2)/results/asap7/*/$(1)/6_final.v)) \
+	  $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/stages $$(ASAP7_PLATFORM) $$(EQUIV_BUDGET_S)
+EQUIV_PNR_TARGETS += equiv-pnr-$(1)-$(2)
+endef
+
+$(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),\
+  $(eval $(call equiv_pnr_rule,$(build),$(unit)))))
+
+.PHONY: $(EQUIV_PNR_TARGETS)
+equiv-pnr: $(EQUIV_PNR_TARGETS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,2 @@
++define+OND_NETLIST_FLIP
+ond_nl_flip.sv
