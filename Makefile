@@ -205,7 +205,7 @@ GLS_CELLS     = $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_T
 # Layout results of each unit (make pnr), and the RTL they were built from
 PNR_ROOT     ?= $(BUILD_DIR)/pnr
 PNR_RTL      ?= rtl
-PNR_UNITS    := $(foreach pair,$(SYNTH_UNITS),$(word 2,$(subst :, ,$(pair))))
+PNR_UNITS    ?= $(foreach pair,$(SYNTH_UNITS),$(word 2,$(subst :, ,$(pair))))
 
 .PHONY: netlist equiv gls flips equiv-pnr
 .PHONY: $(addprefix equiv-,$(BUILDS)) $(addprefix gls-,$(BUILDS))

@@ -9,7 +9,7 @@ SITES = {
     "AGEN": "u_seq/u_agen_check/count_q[0]",
     "PIPE": "u_seq/u_pipe/check_inv_q[0]",
     "BURST": "u_dma/u_burst_copy/total_q[0]",
-    "PACK": "u_dma/u_write/u_pack_copy/total_q[0]",
+    "PACK": "u_dma/u_stage/u_pack_copy/total_q[0]",
 }
 
 
