@@ -2,39 +2,39 @@
 module ond_bfly_predict
   import ond_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
+  input  logic         clk_i,
+  input  logic         rst_ni,
   // Operand cycle
-  input  lane_ctrl_t ctrl_check_i,
-  input  residue_t   group_x_residue_i,
-  input  residue_t   group_y_residue_i,
-  input  residue_t   group_w_residue_i,
-  input  residue_t   twiddle_residue_i,
-  input  residue_t   imm_x_residue_i,
-  input  residue_t   imm_y_residue_i,
-  input  residue_t   imm_w_residue_i,
-  input  residue_t   p_residue_i,
+  input  lane_ctrl_t   ctrl_check_i,
+  input  residue_t     group_x_residue_i,
+  input  residue_t     group_y_residue_i,
+  input  residue_t     group_w_residue_i,
+  input  residue_t     twiddle_residue_i,
+  input  residue_t     imm_x_residue_i,
+  input  residue_t     imm_y_residue_i,
+  input  residue_t     imm_w_residue_i,
+  input  residue_t     p_residue_i,
   // Multiplier operand registers, one cycle after the operands
-  input  coef_t      mul_a_i,
-  input  coef_t      mul_b_i,
-  input  logic       pre_carry_i,
-  input  logic       pre_borrow_i,
+  input  mul_operand_t mul_a_i,
+  input  mul_operand_t mul_b_i,
+  input  logic         pre_carry_i,
+  input  logic         pre_borrow_i,
   // Multiplier outputs
-  input  logic       product_valid_i,
-  input  coef_t      quotient_i,
-  input  logic       reduced_i,
-  input  logic       low_nonzero_i,
+  input  logic         product_valid_i,
+  input  coef_t        quotient_i,
+  input  logic         reduced_i,
+  input  logic         low_nonzero_i,
   // Output registers
-  input  logic       out_valid_i,
-  input  coef_t      out0_i,
-  input  coef_t      out1_i,
-  input  logic       out0_carry_i,
-  input  logic       out1_carry_i,
-  output residue_t   out0_residue_o,
-  output residue_t   out1_residue_o,
-  output logic       poison_o,
-  output logic       err_residue_o,
-  output logic       err_counter_o
+  input  logic         out_valid_i,
+  input  coef_t        out0_i,
+  input  coef_t        out1_i,
+  input  logic         out0_carry_i,
+  input  logic         out1_carry_i,
+  output residue_t     out0_residue_o,
+  output residue_t     out1_residue_o,
+  output logic         poison_o,
+  output logic         err_residue_o,
+  output logic         err_counter_o
 );
 
   `include "ond_assert.svh"
@@ -99,6 +99,14 @@ module ond_bfly_predict
     return selected;
   endfunction
 
+  // The value as the low-high and high-high products see it. The other two
+  // copies are read by mul_value.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic coef_t cross_value(mul_operand_t copies);
+    return {copies.high_high, copies.low_high};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic mode_multiplies(lane_mode_e mode);
     return mode inside {LaneCt, LaneGs, LaneMul, LaneMac};
   endfunction
@@ -122,9 +130,9 @@ module ond_bfly_predict
   } late_term_t;
 
   typedef struct packed {
-    residue_t         plain;
-    residue_t         flagged;
-    residue_product_t product;
+    residue_t plain;
+    residue_t flagged;
+    residue_t quotient;  // the Q term, mod 127
   } final_term_t;
 
   residue_t p_residue;
@@ -200,23 +208,45 @@ module ond_bfly_predict
   assign b_predict = (mode_q[CheckStage] == LaneGs) ? difference_residue : y_q;
   assign early_predict = (mode_q[CheckStage] == LaneSub) ? difference_residue : sum_residue;
 
+  // Each operand is held as four copies, one per partial product. The low-low
+  // and high-low copies form one view of the value and the low-high and
+  // high-high copies the other, and both views are checked so that a flip in
+  // any copy is seen.
+  residue_t a_actual_cross;
+  residue_t b_actual_cross;
+
   ond_residue #(
     .Width(CoefWidth)
   ) u_residue_a (
-    .value_i  (mul_a_i),
+    .value_i  (mul_value(mul_a_i)),
     .residue_o(a_actual)
   );
 
   ond_residue #(
     .Width(CoefWidth)
+  ) u_residue_a_cross (
+    .value_i  (cross_value(mul_a_i)),
+    .residue_o(a_actual_cross)
+  );
+
+  ond_residue #(
+    .Width(CoefWidth)
   ) u_residue_b (
-    .value_i  (mul_b_i),
+    .value_i  (mul_value(mul_b_i)),
     .residue_o(b_actual)
+  );
+
+  ond_residue #(
+    .Width(CoefWidth)
+  ) u_residue_b_cross (
+    .value_i  (cross_value(mul_b_i)),
+    .residue_o(b_actual_cross)
   );
 
   assign check_multiplies = mode_multiplies(mode_q[CheckStage]);
   assign operand_fail = valid_q[CheckStage] && check_multiplies
-      && ((a_actual != w_q[CheckStage]) || (b_actual != b_predict));
+      && ((a_actual != w_q[CheckStage]) || (a_actual_cross != w_q[CheckStage])
+      || (b_actual != b_predict) || (b_actual_cross != b_predict));
 
   // STAGE 3: OUTPUT TERMS
   residue_t    ab_scaled;
@@ -270,17 +300,92 @@ module ond_bfly_predict
   end
 
   // STAGE 9: QUOTIENT RESIDUE
-  residue_t          quotient_residue;
-  final_term_t [1:0] final_d;
-  residue_t          reduce_correction;
-  logic              low_fail;
+  // The Q term is multiplied mod 127 without forming the residue of m or a
+  // full product. The chunks of m are reduced to two words by 3:2 levels, bit
+  // i of the scale selects both words rotated left by i, and one residue tree
+  // adds the fourteen rows. Two residue trees and a 7x7 product in a row
+  // missed the clock here.
+  localparam int unsigned QuotientChunks = (CoefWidth + ResidueWidth - 1) / ResidueWidth;
+  localparam int unsigned NumWords = 2;
+  localparam int unsigned RowsWidth = NumWords * ResidueWidth * ResidueWidth;
 
-  ond_residue #(
-    .Width(CoefWidth)
-  ) u_residue_quotient (
-    .value_i  (quotient_i),
-    .residue_o(quotient_residue)
-  );
+  typedef struct packed {
+    residue_t sum_bits;
+    residue_t carry_bits;
+  } residue_pair_t;
+
+  // 3:2 compressor mod 127: the carry out of the top bit wraps to bit 0
+  function automatic residue_pair_t compress_residue(residue_t first, residue_t second,
+                                                     residue_t third);
+    residue_pair_t result;
+    residue_t      carry;
+    carry = (first & second) | (first & third) | (second & third);
+    result.sum_bits = first ^ second ^ third;
+    result.carry_bits = {carry[ResidueWidth-2:0], carry[ResidueWidth-1]};
+    return result;
+  endfunction
+
+  function automatic residue_t rotate_residue(residue_t value, int unsigned amount);
+    return (value << amount) | (value >> (ResidueWidth - amount));
+  endfunction
+
+  logic          [QuotientChunks*ResidueWidth-1:0] quotient_padded;
+  residue_t      [             QuotientChunks-1:0] quotient_chunk;
+  residue_pair_t                                   quotient_first;
+  residue_pair_t                                   quotient_words;
+  residue_t      [                            1:0] quotient_term;
+  final_term_t   [                            1:0] final_d;
+  residue_t                                        reduce_correction;
+  logic                                            low_fail;
+
+  assign quotient_padded = (QuotientChunks * ResidueWidth)'(quotient_i);
+
+  for (genvar chunk = 0; chunk < QuotientChunks; chunk++) begin : gen_quotient_chunk
+    assign quotient_chunk[chunk] = quotient_padded[chunk*ResidueWidth+:ResidueWidth];
+  end
+
+  if (QuotientChunks == 5) begin : gen_five_chunks
+    residue_pair_t quotient_second;
+
+    assign quotient_first = compress_residue(
+        quotient_chunk[0], quotient_chunk[1], quotient_chunk[2]
+    );
+    assign quotient_second = compress_residue(
+        quotient_first.sum_bits, quotient_first.carry_bits, quotient_chunk[3]
+    );
+    assign quotient_words = compress_residue(
+        quotient_second.sum_bits, quotient_second.carry_bits, quotient_chunk[4]
+    );
+  end else if (QuotientChunks == 4) begin : gen_four_chunks
+    assign quotient_first = compress_residue(
+        quotient_chunk[0], quotient_chunk[1], quotient_chunk[2]
+    );
+    assign quotient_words = compress_residue(
+        quotient_first.sum_bits, quotient_first.carry_bits, quotient_chunk[3]
+    );
+  end else begin : gen_chunk_check
+    $fatal(1, "the quotient compressor is built for four or five chunks");
+  end
+
+  for (genvar index = 0; index < NumOutputs; index++) begin : gen_quotient_term
+    logic [RowsWidth-1:0] rows;
+
+    for (genvar row = 0; row < ResidueWidth; row++) begin : gen_row
+      assign rows[2*row*ResidueWidth+:ResidueWidth] = late_q[index].scale[row] ? rotate_residue(
+          quotient_words.sum_bits, row
+      ) : '0;
+      assign rows[(2*row+1)*ResidueWidth+:ResidueWidth] = late_q[index].scale[row] ? rotate_residue(
+          quotient_words.carry_bits, row
+      ) : '0;
+    end
+
+    ond_residue #(
+      .Width(RowsWidth)
+    ) u_residue_term (
+      .value_i  (rows),
+      .residue_o(quotient_term[index])
+    );
+  end
 
   always_comb begin
     for (int unsigned index = 0; index < NumOutputs; index++) begin
@@ -288,8 +393,7 @@ module ond_bfly_predict
           : late_q[index].negate ? p_residue : p_residue_negated;
       final_d[index].plain = add_residue(late_q[index].plain, reduce_correction);
       final_d[index].flagged = add_residue(late_q[index].flagged, reduce_correction);
-      final_d[index].product = residue_product_t'(quotient_residue)
-          * residue_product_t'(late_q[index].scale);
+      final_d[index].quotient = quotient_term[index];
     end
   end
 
@@ -318,10 +422,10 @@ module ond_bfly_predict
   );
 
   assign out0_predict = add_residue(
-      out0_carry_i ? final_q[0].flagged : final_q[0].plain, fold_residue(final_q[0].product)
+      out0_carry_i ? final_q[0].flagged : final_q[0].plain, final_q[0].quotient
   );
   assign out1_predict = add_residue(
-      out1_carry_i ? final_q[1].flagged : final_q[1].plain, fold_residue(final_q[1].product)
+      out1_carry_i ? final_q[1].flagged : final_q[1].plain, final_q[1].quotient
   );
 
   assign out_fail = valid_q[OutStage] && out_valid_i
