@@ -37,10 +37,11 @@ done
 gatesyn ref --top "$top" $ref_libs --hierarchical -o "$run_dir/in/ref.v" \
   --findings "$run_dir/in/findings.txt" -F "$file_list" > "$run_dir/ref.log" 2>&1
 
-# Reads past the end of an array (SV-276) give x in the reference. Synthesis
-# may pick any value there, so those x are taken as don't care.
+# Reads past the end of an array (SV-276) give x in the reference, and
+# synthesis may pick any value there. Only then are the reference's x taken as
+# don't care. For any other x the netlist must agree whatever value it takes.
 golden_x=free
-if grep -q "^x " "$run_dir/in/findings.txt"; then
+if grep -q "^x Index" "$run_dir/in/findings.txt"; then
   golden_x=dont_care
 fi
 
