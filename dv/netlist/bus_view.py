@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Give back the bus names of bit-blasted module ports in a gate-level netlist.
-
-Synthesis writes the ports of kept modules as one escaped name per bit
-(\\out0_o[3] ), so a testbench path such as u_bfly_array.out0_o no longer
-resolves. This writes a copy of the netlist in which every such port also has
-a read-only bus of its old name, driven from the bits. No cell or connection
-of the netlist changes. Bits that synthesis removed stay undriven in the bus.
-"""
+"""Copy a netlist, adding a bus of the old name for every port written bit by bit."""
 
 import argparse
 import re
@@ -17,6 +10,8 @@ BIT_PORT = re.compile(r"^\s*(input|output|inout)\s+\\(\w+)\[(\d+)\]\s*;")
 PLAIN_NAME = re.compile(r"^\s*(?:input|output|inout|wire)\s+(?:\[[^\]]*\]\s*)?(\w+)\s*;")
 
 
+# The bus only reads the port bits, so no cell or connection changes. Bits that
+# synthesis removed stay undriven.
 def bus_lines(buses, plain_names):
     lines = []
     for name in sorted(buses):

@@ -1,5 +1,4 @@
-// The testbench without the fault injector and the ring properties, which
-// reach into RTL hierarchy that the netlist no longer has
+// No fault injector or ring properties, since both name RTL hierarchy
 +incdir+../tb
 +incdir+../../rtl/common
 +define+OND_NETLIST
