@@ -1,7 +1,7 @@
 # Commands of the equivalence check and the gate-level simulation
 
 # Synthesis that also writes its inner stages, the hints of the equivalence check
-EQUIV_SYNTH  := gatesyn tools/netlist_synth.tcl
+EQUIV_SYNTH  := gatesyn $(CURDIR)/tools/netlist_synth.tcl
 EQUIV_JOB    := tools/equiv_job.sh
 EQUIV_BUDGET_S ?= 5400
 
