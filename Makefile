@@ -202,9 +202,10 @@ GLS_TEST     ?= param_and_multiply
 GLS_CELLS     = $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
                 $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
 
-# Layout results of each unit (make pnr), and the RTL they were built from
+# Layout results of each unit (make pnr), and a tree of the commit they were
+# built from, whose RTL and synthesis script give the reference and the hints
 PNR_ROOT     ?= $(BUILD_DIR)/pnr
-PNR_RTL      ?= rtl
+PNR_TREE     ?= .
 PNR_UNITS    ?= $(foreach pair,$(SYNTH_UNITS),$(word 2,$(subst :, ,$(pair))))
 
 .PHONY: netlist equiv gls flips equiv-pnr
@@ -231,9 +232,9 @@ $(NETLIST_DIR)/%/ond_top.v: $(SYNTH_DIR)/%/ond_top.v
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/netlist/bus_view.py $< $@
 
-$(NETLIST_DIR)/%/flip_sites.svh: $(SYNTH_DIR)/%/registers.tsv
+$(NETLIST_DIR)/%/flip_sites.svh: $(SYNTH_DIR)/%/registers.tsv $(SYNTH_DIR)/%/ond_top.v
 	@mkdir -p $(dir $@)
-	$(PYTHON) dv/netlist/flip_sites.py $< $@
+	$(PYTHON) dv/netlist/flip_sites.py $^ $@
 
 # One top-level test on each netlist, from unknown values
 gls: $(addprefix gls-,$(BUILDS))
@@ -264,17 +265,17 @@ $(foreach build,$(BUILDS),$(foreach kind,$(FLIP_KINDS),\
 flips: $(FLIP_TARGETS)
 
 # Equivalence of every routed unit found under PNR_ROOT, each against its
-# own synthesis with stages (make equiv-pnr PNR_ROOT=... PNR_RTL=...)
+# own synthesis with stages (make equiv-pnr PNR_ROOT=... PNR_TREE=...)
 define equiv_pnr_rule
 equiv-pnr-$(1)-$(2):
 	@mkdir -p $(NETLIST_DIR)/pnr/$(1)/$(2)/synth
 	@test -f "$$(firstword $$(wildcard $(PNR_ROOT)/$(1)/$(2)/results/asap7/*/$(1)/6_final.v))" \
 	  || { echo "no routed netlist of $(2) ($(1)) under $(PNR_ROOT)"; exit 1; }
-	$$(EQUIV_SYNTH) $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/stages $(2) $(PNR_RTL)/ond_$(1).f \
-	  syn/ond_top.sdc $(NETLIST_DIR)/pnr/$(1)/$(2)/synth $$(ASAP7_PLATFORM) \
-	  > $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/synth.log 2>&1 \
+	cd $(PNR_TREE) && $$(EQUIV_SYNTH) $(abspath $(NETLIST_DIR))/pnr/$(1)/$(2)/synth/stages $(2) \
+	  rtl/ond_$(1).f syn/ond_top.sdc $(abspath $(NETLIST_DIR))/pnr/$(1)/$(2)/synth \
+	  $$(ASAP7_PLATFORM) > $(abspath $(NETLIST_DIR))/pnr/$(1)/$(2)/synth/synth.log 2>&1 \
 	  || { tail -20 $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/synth.log; exit 1; }
-	$$(EQUIV_JOB) $(NETLIST_DIR)/pnr/$(1)/$(2)/equiv $(2) $(PNR_RTL)/ond_$(1).f \
+	$$(EQUIV_JOB) $(NETLIST_DIR)/pnr/$(1)/$(2)/equiv $(2) $(PNR_TREE)/rtl/ond_$(1).f \
 	  $$(firstword $$(wildcard $(PNR_ROOT)/$(1)/$(2)/results/asap7/*/$(1)/6_final.v)) \
 	  $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/stages $$(ASAP7_PLATFORM) $$(EQUIV_BUDGET_S)
 EQUIV_PNR_TARGETS += equiv-pnr-$(1)-$(2)
