@@ -316,6 +316,143 @@ M13 and M18 survive and are waived as equivalent in ``dv/mutants/waived.txt``.
 M16 and M26 survive without a test that kills them and are listed in
 ``dv/mutants/known.txt``.
 
+Netlist checks
+--------------
+
+We check the synthesized netlist of each build, and the routed netlist of each
+unit that layout produces. These are release checks, run by hand and kept out
+of continuous integration. ``tools/README.rst`` names the tool behind each
+step.
+
+=====================  ========================================================
+target                 check
+=====================  ========================================================
+``make equiv``         each build's netlist equal to its RTL, whole
+``make equiv-pnr``     each routed unit equal to the RTL it was built from
+``make gls``           one top-level test on each netlist, from unknown values
+``make flips``         one flip of each kind of check copy in each netlist
+=====================  ========================================================
+
+Equivalence
+~~~~~~~~~~~
+
+The netlist is the one of ``make synth``. The synthesis run behind these checks
+also writes its inner stages, which the check takes as hints only, so they can
+slow a proof but cannot make a wrong one pass. Registers are matched freely,
+not one to one, and the netlist may power up in any state that the RTL can
+also be in. The macros are compared at their pins. Only a proof counts as a
+pass. A difference, a refused input or an undecided run within the time
+budget (5,400 s by default) fails.
+
+The RTL of both builds reads past the end of two arrays: ``cmd_q`` of the job
+decoder (seven entries) and ``chk_list_q`` of the controller (five entries).
+The reference holds an unknown value there, and synthesis may pick any value.
+Where the reference has such a read, its unknowns are taken as don't care.
+Elsewhere the netlist must agree with the RTL whatever an unknown holds.
+
+Routed units are checked one at a time against a reference of the same unit
+(``make equiv-pnr PNR_ROOT=<layout folder> PNR_TREE=<tree>``). ``PNR_TREE`` is
+a copy of the ``rtl``, ``syn`` and ``tools`` folders of the commit that the
+layout was built from, which may be older than the working tree. The unit is
+synthesized once more from that tree for its stages. With the stages of a
+newer synthesis script the routed sequencer was still undecided after six
+minutes, and with those of its own script it was proved in under one.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The top-level testbench runs on the netlist with the ASAP7 RVT cell models,
+timing paths and checks off, and the simulation models of the macros. Every
+register and memory starts unknown. The file lists in ``dv/netlist`` replace
+the RTL with the netlist and leave out the fault injector and the ring
+properties, which name RTL hierarchy. The define ``OND_NETLIST`` leaves out
+the lane-count monitor of ``tb_top.sv``, because the lane control port has no
+field names in a netlist, so ``target_busy`` cannot run on a netlist.
+
+Synthesis writes the ports of the kept units bit by bit. ``bus_view.py`` writes
+a copy of the netlist in which each such port also has a bus of its old name,
+driven from the bits, so that testbench paths such as ``u_bfly_array.out0_o``
+still resolve. No cell or connection changes. A force on such a bus reaches
+only the bus, so the host test that flips a lane output by force
+(``flip_store_coefficient``) must not be run on a netlist.
+
+``ond_nl_controls.sv`` is bound into the testbench of every netlist run. It
+requires twelve control outputs to be known from the second clock edge in
+reset onward: the AXI4-Lite ready and valid outputs, ``irq_o``,
+``entropy_ready_o`` and the AXI4 ``awvalid``, ``wvalid``, ``bready``,
+``arvalid`` and ``rready``.
+
+Flips in the netlist
+~~~~~~~~~~~~~~~~~~~~
+
+Each flip test runs a multiply once without a flip, which must complete with
+OK and the right product, and then once with one flip. The flip forces the
+flip-flop's output to its complement from one falling clock edge to the next,
+so the rising edge between them loads the flipped value wherever the register
+holds itself. ``flip_sites.py`` finds the flip-flop through the register
+record of the synthesis run and fails if the bit is not kept as a flip-flop of
+its own. The test passes when the record is FAULT with the expected detector
+and no wrong byte reached memory.
+
+=====  ==========================================  ===========================  ========
+kind   register bit                                flipped after                detector
+=====  ==========================================  ===========================  ========
+agen   ``u_seq/u_agen_check/count_q[0]``           40 cycles with lane 0 valid  COUNTER
+pipe   ``u_seq/u_pipe/check_inv_q[0]``             40 cycles with lane 0 valid  COUNTER
+burst  ``u_dma/u_burst_copy/total_q[0]``           the first operand read       DMA
+                                                   address
+pack   ``u_dma/u_stage/u_pack_copy/total_q[0]``    the fourth store beat from   DMA
+                                                   the sequencer
+=====  ==========================================  ===========================  ========
+
+Results
+~~~~~~~
+
+The synthesized netlists are of the RTL with the staged stores and the
+datapath timing changes. Times are wall clock on a shared machine, one thread
+each.
+
+=====================================  ======================  ======================
+check                                  small                   large
+=====================================  ======================  ======================
+cells in the netlist                   123,906                 332,651
+``make equiv``                         equal, 432 s            equal, 1,042 s
+param_and_multiply                     226 passed, 24 s        328 passed, 68 s
+control outputs at the reset release   all 0                   all 0
+flip agen                              COUNTER, 9 s            COUNTER, 26 s
+flip pipe                              COUNTER, 7 s            COUNTER, 18 s
+flip burst                             DMA, 7 s                DMA, 18 s
+flip pack                              DMA, 9 s                DMA, 25 s
+=====================================  ======================  ======================
+
+target_multiply also passes on both netlists, and its cycle counts (3,678 and
+8,030 in the small build, 984 in the large one) equal those of the RTL.
+
+The routed units below were checked with ``make equiv-pnr``, each against the
+RTL it was laid out from. The layout flow runs the same kind of check on
+every unit it finishes and records the result with the layout.
+
+=====  =================  ==================================  ==============  ======
+build  unit               RTL of the layout                   unknowns        time
+=====  =================  ==================================  ==============  ======
+small  ``ond_seq``        before the staged stores            don't care      52 s
+small  ``ond_twiddle``    before the staged stores            matched         11 s
+large  ``ond_chk_group``  before the staged stores            matched         79 s
+large  ``ond_seq``        staged stores, old datapath         don't care      56 s
+=====  =================  ==================================  ==============  ======
+
+Two faults planted in copies of the small netlist were caught. With the DMA
+duplicate detector tied low, the burst flip test failed (record OK, no
+detector), and with ``m_axi_arvalid_o`` left undriven, the control output check
+failed from the second edge in reset.
+
+Not run on the netlists:
+
+* timing simulation with back-annotated delays,
+* simulation of the routed netlists, and flips in them,
+* the other top-level tests and the fault campaign,
+* the routed units of the current RTL, which layout had not finished.
+
 Not covered yet
 ---------------
 
