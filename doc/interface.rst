@@ -308,8 +308,12 @@ to 16 beats that never cross 4 KB. Partial first and last beats carry strobes
 for the buffer's bytes only. The completion record is written after the last
 write response of the commit has arrived.
 
-- A detection or any other error before the commit leaves every byte of
-  memory unchanged, and staging is discarded.
+- The commit first reads every staged beat back and checks it. A double
+  error found there ends the job before any AW is issued, so memory is
+  unchanged and the job may be retried. The commit counts as started when
+  its first AW is issued.
+- A detection or any other error before the commit has started leaves every
+  byte of memory unchanged, and staging is discarded.
 - Once the commit has started it is never abandoned. A detection during the
   commit stops it: no further AW is issued, a burst whose AW is valid or
   accepted still gets exactly AWLEN + 1 beats, and every beat not yet sent
@@ -317,8 +321,9 @@ write response of the commit has arrived.
   set if any beat with a strobe high was sent.
 - A SLVERR or DECERR on a write response of the commit ends the job with
   that error, COMMAND naming the STORE of the failing burst, and PARTIAL
-  set. Every later beat goes out with all strobes low and no further AW is
-  issued.
+  set. No further AW is issued, and every beat that has not yet raised
+  WVALID goes out with all strobes low. A beat whose WVALID is already high
+  when the response arrives keeps its strobes, as the AXI4 protocol requires.
 - The write checks cover the AW address and length registers, which drive
   ``m_axi_awaddr`` and ``m_axi_awlen`` directly, and the W register, which
   drives ``m_axi_wdata`` and holds each beat's staging check bits. Both are
