@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below is a case they worked through
 that broke the plan, the fix taken into the design, and the test or run
-that covers it. A second review of the plan added the cases S1 to S6.
+that covers it. A second review of the plan added the cases S1 to S6, and a review of the
+staged store added S7 to S11.
 Test names are top-level tests (``make test``, ``+test=NAME``) unless a unit
 is named.
 
@@ -145,21 +146,19 @@ Second review
      - A fault during a STORE leaves the destination partly written, and a
        retry that loads from it computes a consistent wrong product.
      - high
-     - In part. Store coefficients carry their residue into the DMA queue and
-       are checked as they leave it, and a job whose STORE has started is not
-       retried, so no retry computes from a half-written operand. The
-       destination is still partly written (PARTIAL set), which the requirement
-       forbids; staging the data in checked memory before the first AW would
-       close it. Listed as a known issue.
-     - store_fault_retry (fails on the untouched destination, listed)
+     - STOREs are staged on chip and written only when the job commits, after
+       every check has passed. A detection before the commit leaves memory
+       untouched and the job may be retried; after the first AW of the commit
+       the job is never retried.
+     - store_fault_retry, fault_commit
    * - S2
      - Synthesis merges the duplicated counters and data paths, so the
        comparators fold away in silicon.
      - high
      - Check copies are held inverted in their registers, and synthesis keeps
        equal registers apart. The synthesis run reports every register's fate.
-     - make synth (register report: no copy bit merged); a flip test on the
-       synthesized netlist is not written yet (listed)
+     - make synth (register report: no copy bit merged), make flips (one flip
+       of each kind of check copy in each synthesized netlist is detected)
    * - S3
      - A job that fails without a detector (SLVERR in a LOAD) leaves a half
        written slot marked valid.
@@ -187,3 +186,70 @@ Second review
      - The consumer index advances on the record's write response whatever its
        code; the record is kept in FATAL_RECORD0-3.
      - record_write_error
+
+Review of the staged store
+--------------------------
+
+The store staging, the commit, the progress watchdog and the charging rules
+were reviewed in the same way before they were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S7
+     - After the commit has written 9 of 16 bursts, WREADY is held low for
+       5,000 cycles. A watchdog bound of 4,096 fires, recovery discards
+       staging and retries, and the retry loads a half-written operand and
+       reports success.
+     - high
+     - The watchdog pauses while a VALID waits for its READY or a response is
+       owed. Once the commit has started there is no retry and no staging
+       discard, and PARTIAL is set for any detection or bus error after the
+       first written byte.
+     - commit_wready_stall, fault_commit
+   * - S8
+     - A flip of the AWADDR or AWLEN register in mid-commit is seen only at the
+       handshake. Finishing the burst writes 256 bytes outside the destination
+       or puts W beats on the bus without an AW.
+     - high
+     - The AW address and length are compared in both copies on the
+       registered outputs before AWVALID rises and while it is held. After a
+       detection every accepted burst gets exactly AWLEN + 1 beats with zero
+       strobes.
+     - fault_aw, unit dma
+   * - S9
+     - A flip in the WDATA register while WREADY is low, or a staging double
+       error, has no detector, and a wrong coefficient is written under a
+       success record.
+     - high
+     - Each beat carries its staging check bits into the W register, which is
+       checked before and while WVALID is high and drives the strobes low in
+       the same cycle if it fails. The commit reads staging back before its
+       first AW, and a double error is a detector.
+     - fault_campaign (W register and staging read data among the sites),
+       store_fault_retry, unit dma
+   * - S10
+     - A flip in one unpack copy while the next job's descriptor is
+       prefetched is counted, but the corrupted descriptor runs and stores to
+       a wrong address with a success record.
+     - high
+     - A detection in the fetch of a descriptor for a job that has not
+       started discards it, and it is fetched again. The held descriptor
+       carries parity per word until it is handed over.
+     - fault_prefetch, unit host, make formal (FaultyFetchNotOffered)
+   * - S11
+     - STORE s1 to T, then LOAD s2 from T in the same job. The LOAD reads
+       memory from before the job, because the STORE waits for the commit, so
+       the product differs from the command-by-command model under a success
+       record.
+     - high
+     - A LOAD sees memory as it was at the job's start, and descriptor
+       validation fails a job in which a LOAD's range overlaps an earlier
+       STORE's range.
+     - load_store_overlap (overlapping ranges fail, adjacent ranges pass)
