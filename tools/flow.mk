@@ -16,6 +16,7 @@ SYNTH_SUMMARY := grep -h "^Note: \[FLOW-040\]"
 
 PNR_EXE      := $(shell command -v laypnr)
 EQUIV        := eqcheck
+EQUIV_SCRIPT := tools/equiv.sh
 
 # Every tool the checks call must be present, or the run fails
 FLOW_TOOLS := poppy gatesyn verilator verilator_coverage slang sby yosys

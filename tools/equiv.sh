@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Usage: equiv.sh BUILD UNIT NETLIST FOLDER PLATFORM_DIR [BUDGET_S]
+set -euo pipefail
+
+build=$1
+unit=$2
+netlist=$3
+folder=$4
+platform_dir=$5
+budget=${6:-1800}
+repo=$(pwd -P)
+
+if [[ ! -f $netlist ]]; then
+  echo "FAIL equiv $build $unit: missing netlist $netlist"
+  exit 1
+fi
+
+rm -rf "$folder"
+mkdir -p "$folder/in"
+folder=$(cd "$folder" && pwd -P)
+
+# REFERENCE
+# The macros stay boxes and are compared at their pins.
+gatesyn ref --top "$unit" \
+  --blackbox fakeregfile_128x64 --blackbox fakeram7_2048x39 \
+  --findings "$folder/in/findings.txt" -o "$folder/in/ref.v" \
+  -F "$repo/rtl/ond_$build.f" -F "$repo/rtl/ond_macros.f" > "$folder/ref.log" 2>&1 \
+  || { tail -20 "$folder/ref.log"; echo "FAIL equiv $build $unit: no reference"; exit 1; }
+cp "$netlist" "$folder/in/net.v"
+
+# JOB
+lib_dir=$platform_dir/lib/NLDM
+libraries=""
+for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+             OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+             SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  libraries+="${libraries:+, }'$lib_dir/asap7sc7p5t_$group'"
+done
+cat > "$folder/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$libraries]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+budget_wall_s: $budget
+report_json: 'report.json'
+log_file: 'equiv.log'
+EOF
+
+# CHECK
+# Only exit 0 is a proof. Exit 2 is no answer within the budget.
+start=$(date +%s)
+status=0
+(cd "$folder" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
+seconds=$(($(date +%s) - start))
+if [[ $status -eq 0 ]]; then
+  echo "PASS equiv $build $unit: routed netlist equal to the RTL ($seconds s)"
+else
+  tail -5 "$folder/run.log"
+  echo "FAIL equiv $build $unit: exit $status after $seconds s"
+fi
+exit $status
