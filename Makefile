@@ -163,21 +163,76 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@cat $(SYNTH_DIR)/$*/results.rpt
 
 # LAYOUT
-# One unit at a time, synthesized alone (make pnr PNR_BUILD=small PNR_UNIT=ond_twiddle)
+# One unit at a time, synthesized alone (make pnr PNR_BUILD=small PNR_UNIT=ond_twiddle).
+# The large build's butterfly array and checker are past 40,000 cells, so they
+# are laid out as one lane and one lane group.
+PNR_ROOT  := build_pnr
 PNR_BUILD ?= small
 PNR_UNIT  ?= ond_bfly_array
-PNR_DIR   := $(BUILD_DIR)/pnr/$(PNR_BUILD)/$(PNR_UNIT)
-NUM_CORES ?= $(shell nproc)
+PNR_DIR   := $(PNR_ROOT)/$(PNR_BUILD)/$(PNR_UNIT)
+NUM_CORES ?= 3
 
-pnr:
+PNR_UNITS_small := ond_host ond_dma ond_seq ond_param_gen ond_scratchpad ond_twiddle \
+                   ond_bfly_array ond_checker
+PNR_UNITS_large := ond_host ond_dma ond_seq ond_param_gen ond_scratchpad ond_twiddle \
+                   ond_bfly_lane ond_chk_group
+PNR_RUNS := $(foreach build,$(BUILDS),$(addprefix pnr-$(build)-,$(PNR_UNITS_$(build))))
+
+.PHONY: pnr-all $(PNR_RUNS)
+
+# The register file's abstract leaves a 0.1 um strip of M4 open at its pin edges,
+# under its own supply straps, and the router fills it with wires that break
+# spacing. The router gets a copy with that layer obstructed over the whole macro,
+# as the other macros of the platform have it. Pins and size are unchanged.
+PNR_REGFILE_LEF := $(PNR_ROOT)/lef/fakeregfile_128x64.lef
+
+$(PNR_REGFILE_LEF): $(ASAP7_PLATFORM)/lef/fakeregfile_128x64.lef
+	@mkdir -p $(dir $@)
+	sed 's/RECT 0.1 0 8.260 33.600/RECT 0 0 8.360 33.600/' $< > $@.tmp
+	test $$(grep -c 'RECT 0 0 8.360 33.600' $@.tmp) -eq 4 \
+	  || { echo "register file obstruction not found in $<"; exit 1; }
+	mv $@.tmp $@
+
+pnr: $(PNR_REGFILE_LEF)
+	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)/synth
+	@date +%s > $(PNR_DIR)/start_s
 	$(SYNTH) $(SYNTH_SCRIPT) $(PNR_UNIT) rtl/ond_$(PNR_BUILD).f \
 	  syn/ond_top.sdc $(PNR_DIR)/synth $(ASAP7_PLATFORM) > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=$(PNR_UNIT) FLOW_VARIANT=$(PNR_BUILD) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(PNR_UNIT).v \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
+	  REGFILE_LEF=$(CURDIR)/$(PNR_REGFILE_LEF) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) \
+	  > $(PNR_DIR)/flow.log 2>&1 \
+	  || echo "layout flow failed, see $(PNR_DIR)/flow.log"
+	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/start_s) )) > $(PNR_DIR)/run_time_s
+	@$(PYTHON) syn/pnr/check_unit.py --build $(PNR_BUILD) --unit $(PNR_UNIT) $(PNR_DIR) \
+	  > $(PNR_DIR)/summary.txt; status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
+
+# Every unit of both builds; make -k -j2 pnr-all runs two flows at once
+pnr-all: $(PNR_RUNS)
+	@cat $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS_$(build)),$(PNR_ROOT)/$(build)/$(unit)/summary.txt))
+
+$(PNR_RUNS): pnr-%:
+	$(MAKE) pnr PNR_BUILD=$(firstword $(subst -, ,$*)) PNR_UNIT=$(patsubst $(firstword $(subst -, ,$*))-%,%,$*)
+
+# LAYOUT EQUIVALENCE
+# The routed netlist of one unit against its RTL (make equiv PNR_BUILD=small PNR_UNIT=ond_twiddle)
+EQUIV_BUDGET_S ?= 1800
+EQUIV_RUNS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,$(PNR_UNITS_$(build))))
+
+.PHONY: equiv equiv-all $(EQUIV_RUNS)
+
+equiv:
+	$(EQUIV_SCRIPT) $(PNR_BUILD) $(PNR_UNIT) \
+	  $(PNR_DIR)/results/asap7/ondangwa/$(PNR_BUILD)/6_final.v $(PNR_DIR)/equiv \
+	  $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+
+equiv-all: $(EQUIV_RUNS)
+
+$(EQUIV_RUNS): equiv-%:
+	$(MAKE) equiv PNR_BUILD=$(firstword $(subst -, ,$*)) PNR_UNIT=$(patsubst $(firstword $(subst -, ,$*))-%,%,$*)
 
 # MUTANTS
 # Planted one-line faults, each applied to a copy of the tree (dv/mutants)

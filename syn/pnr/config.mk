@@ -1,19 +1,18 @@
 export PLATFORM         = asap7
 
-# One unit, synthesized alone. The caller also sets FLOW_VARIANT and
-# SYNTH_NETLIST_FILES.
+# The caller sets DESIGN_NAME, FLOW_VARIANT (the build) and SYNTH_NETLIST_FILES
 export DESIGN_NAME     ?= ond_bfly_array
 export DESIGN_NICKNAME  = ondangwa
 export SDC_FILE         = $(dir $(DESIGN_CONFIG))constraint.sdc
 
 # MACROS
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+export REGFILE_LEF    ?= $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LEFS = $(REGFILE_LEF) \
                          $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
-export MACRO_PLACE_HALO = 2 2
 
-# The macros have no GDS of their own.
+# The macros have no GDS of their own
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -23,8 +22,6 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# Units built around macros get more room: a 2048x39 macro is 167 um tall, and
-# the scratchpad's register files leave M4 congested at 45%.
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    ?= 0.60
 ifeq ($(DESIGN_NAME),ond_twiddle)
@@ -34,3 +31,17 @@ export CORE_UTILIZATION ?= 30
 else
 export CORE_UTILIZATION ?= 45
 endif
+
+# Macro channels: the register file has all 210 pins on one 33.6 um edge of
+# M4, so the placement halo and the rows and supply straps are kept 10 um
+# and 4 um clear of it for the router to reach them.
+export MACRO_PLACE_HALO  = 10 10
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 4
+
+# TIMING REPAIR
+# Hold is repaired to a small positive margin at every corner
+export HOLD_SLACK_MARGIN ?= 5
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))unit_report.tcl
