@@ -200,7 +200,7 @@ pnr: $(PNR_REGFILE_LEF)
 	$(SYNTH) $(SYNTH_SCRIPT) $(PNR_UNIT) rtl/ond_$(PNR_BUILD).f \
 	  syn/ond_top.sdc $(PNR_DIR)/synth $(ASAP7_PLATFORM) > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=$(PNR_UNIT) FLOW_VARIANT=$(PNR_BUILD) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(PNR_UNIT).v \
 	  REGFILE_LEF=$(CURDIR)/$(PNR_REGFILE_LEF) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) \
@@ -210,7 +210,9 @@ pnr: $(PNR_REGFILE_LEF)
 	@$(PYTHON) syn/pnr/check_unit.py --build $(PNR_BUILD) --unit $(PNR_UNIT) $(PNR_DIR) \
 	  > $(PNR_DIR)/summary.txt; status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
 
-# Every unit of both builds; make -k -j2 pnr-all runs two flows at once
+# Every unit of both builds; make -k -j2 pnr-all runs two flows at once. Each
+# flow runs its own steps in order (-j1), as parallel steps of one flow race on
+# the files they share.
 pnr-all: $(PNR_RUNS)
 	@cat $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS_$(build)),$(PNR_ROOT)/$(build)/$(unit)/summary.txt))
 
