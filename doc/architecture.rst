@@ -37,7 +37,7 @@ Units
 unit                   directory           contents
 =====================  ==================  =========================================
 register file, rings   rtl/regs            AXI4-Lite registers, four rings, prefetch, records, interrupt
-DMA                    rtl/dma             AXI4 manager, packing, duplicated address and pack paths
+DMA                    rtl/dma             AXI4 manager, packing, store staging and commit, checked copies
 scratchpad             rtl/scratchpad      slot banks, bank map, bit reversal, SECDED, scrub
 twiddle store          rtl/twiddle         two parameter sets, 2.5n table in B banks, constants
 butterfly array        rtl/butterfly       B lanes, Montgomery multiplier, residue prediction
@@ -116,6 +116,14 @@ lane inputs. A mismatch there raises the counter detector, blocks that
 cycle's writes and poisons that cycle's read data. The DMA duplicates its
 address, length, unpack and pack paths in the same way.
 
+A few fields of the check copy steer nothing downstream, so they are compared
+in the sequencer itself and raise the same detector: the ready and busy flags,
+and the two checker tap enables and the domain of the pass register. The
+store credit count is kept twice as well. A difference between its copies is
+reported once, after which the check copy takes the primary's value, and both
+copies are reset at every job start and after recovery. A credit flip between
+jobs is thus counted as a fault outside a job and does not fail the next one.
+
 Parameter generation
 --------------------
 
@@ -130,6 +138,103 @@ omega^(n/2) = -1, psi^-n = -1), so a wrong root or a fault in any step is
 caught. A set at n = 1024 takes about 3,400 cycles. The set stays invalid
 from the start of PARAM until every check has passed.
 
+DMA
+---
+
+The DMA is the block's only AXI4 manager. Loads and descriptor fetches use
+the read channels, and the commit of a job's STOREs and the completion
+records use the write channels. Bursts are INCR, up to 16 beats, and never
+cross 4 KB. Two burst generators, the second held inverted, produce every
+address and length. A generator takes the step into the next 4 KB page one
+cycle after the burst that ends the page, from a registered carry, so the
+page number increment never sits on the path of a burst address.
+
+Loads are unpacked in two copies and each group is checked against p and
+against the other copy before it enters the load stream. The AR registers
+are compared with their copies at the handshake.
+
+A STORE does not write memory. Its groups leave the store queue with their
+residues checked, are packed in two copies compared beat by beat, and each
+beat is written with its strobes and SECDED check bits into the staging RAM,
+one beat a cycle. Staging holds StagingBeats words behind ond_ram_1r1w
+(fakeregfile_128x64 macros in both builds). The DMA keeps a list of the
+job's staged STOREs (address, width, count, command) in two copies. A STORE
+is done once its last beat is in staging. It reports XferMismatch after a
+residue error, poison, a pack copy mismatch or a beat that would not fit in
+staging, and a commit of such a job sends nothing.
+
+The commit walks the list in staging order:
+
+- For each STORE the two burst generators start from the two copies of the
+  list entry, so every burst address comes from two independent paths.
+- W beats are read from staging three words ahead of the W register. This
+  hides the RAM's read latency, and a stream with WREADY high moves a beat
+  every cycle.
+- Up to four writes are outstanding, and one response slot is always kept
+  for a completion record, which never waits for the commit's responses.
+- The W channel follows the order of accepted AWs, so a record is written
+  between two bursts of the commit and never inside one.
+
+We check the last registers before the port:
+
+- The AW address and length registers drive ``m_axi_awaddr`` and
+  ``m_axi_awlen`` directly. They are loaded one cycle before AWVALID may
+  rise and compared with their inverted copies in that cycle and in every
+  cycle that AWVALID is high.
+- The W register holds data, strobes and WLAST with the check bits of one
+  SECDED code over all three. A beat's staging check bits are checked as it
+  leaves staging, where a single error is corrected, and the beat is encoded
+  again with its WLAST. The W register is checked in every cycle that WVALID
+  is high, and a register that fails has its strobes cut at the port in the
+  same cycle.
+
+Faults on the wires after these registers are not covered.
+
+=====================================  ==========================  ==================================
+check                                  when                        on a failure
+=====================================  ==========================  ==================================
+residue of a store group               group leaves the queue      STORE XferMismatch, err_dup
+pack copies                            every staged beat           STORE XferMismatch, err_dup
+AW register copies                     before and during AWVALID   AW dropped if not yet valid
+W register check bits                  every cycle of WVALID       strobes cut
+staging double error                   beat leaves staging         beat sent without strobes
+list, generator and state copies       every cycle of the commit   commit detection
+staging pointers                       every cycle of the commit   commit detection
+AR register copies                     AR handshake                load XferMismatch, or descriptor
+                                                                   fault during a fetch
+queue pointers and counts, bus flags   every cycle                 count restart
+=====================================  ==========================  ==================================
+
+Every failure during the commit is a commit detection. It raises
+``err_dup`` once, and the commit then reports XferMismatch unless a write
+error or an abort came first. A detection during a descriptor fetch goes to
+the ring manager as ``desc_fault`` with the last beat instead, and the
+descriptor is fetched again.
+
+After a detection, an abort or a write error in the commit, no further AW is
+issued and an AW that is loaded but not yet valid is dropped. Every beat
+still owed to an accepted AW goes out with all strobes low, so each burst
+gets exactly AWLEN + 1 beats. The commit reports the first of these events,
+and PARTIAL if a beat with strobes had been sent or a write error came back.
+An abort before the commit discards staging, so memory stays as it was.
+
+Every queue of the DMA is an ``ond_dma_queue``, which holds its pointers and
+count twice, and the AW, W, record and descriptor flags have inverted
+copies. When a pair disagrees the DMA raises ``err_dup``, takes and drops
+every R beat and B response, sends owed W beats without strobes and issues
+nothing new. After 32 cycles without a beat, a response or a handshake the
+queues, counts and flags restart from zero. A descriptor fetch that both
+copies of its flag hold open is completed with zero beats and
+``desc_fault``, and a record that both copies hold open is reported with
+SLVERR. A VALID still held at that point is dropped, against the AXI rule,
+because the subordinate has shown that it will not take it. No single flip
+of a DMA register can leave the DMA waiting, and the unit test checks this
+for 29 registers.
+
+``progress_o`` is high in a cycle with any AXI handshake or a staging write.
+``bus_wait_o`` is high while an AXI VALID output waits for its READY or
+while read data or a write response is owed.
+
 Fault checker
 -------------
 
@@ -140,8 +245,44 @@ of their port and halves in order and end on a tap marked last. ChkEval
 evaluates a COEF stream at r, ChkCapture takes NTT position brv(t), the
 compare forms check a result against the shadow, and ChkCopy, ChkMul,
 ChkMac, ChkAdd and ChkSub carry the shadows through the commands. The
-sequencer waits for the checker to be idle before any STORE and before a
+sequencer waits for the checker to be idle before the commit and before a
 success result. The first detector of a job raises abort with its code.
+
+Every STORE is compared before it can be committed. Ahead of the STORE pass
+the sequencer sends ChkStoreEval for a COEF source or ChkStoreCapture for an
+NTT source, bound to half 0 of the write port, where the coefficients have
+already left Montgomery form. The same Horner lanes then give the value at r
+in normal form, and the capture at brv(t) is a normal-form coefficient as
+well, while the shadow holds the value in Montgomery form. We take the shadow
+through a Montgomery product by 1 and compare the two exactly. The product is
+started as soon as the store command is the oldest one in the checker, so in
+a normal pass it is ready long before the stream result and costs no cycles.
+For an NTT source the write-port taps carry the slot position of each output
+in pos0, so the capture works for either ORDER of the STORE.
+
+A detection is charged to the job whose data it touched:
+
+- The sequencer holds job_active_i high from the job accept to its result. A
+  detector that fires while it is low, or in the cycle of the clear that
+  comes with the result, pulses idle_fault_o (counted in IDLE_FAULT_COUNT)
+  and leaves abort_o low, so no later job fails for it. A detector held high
+  for several cycles counts once.
+- A bad table word read for the powers of r is the exception. The checker is
+  prepared ahead, so this read can come before the job is accepted. The fault
+  is held until the clear and aborts the job that would run on those powers.
+- idle_o stays low while a detection is still on its way to abort_o (a
+  compare that has just retired, or tap poison in its two-cycle pipeline).
+  A job is therefore never seen finished and clean one cycle before its abort
+  rises, and the clear at the result leaves nothing pending.
+
+entropy_wait_o is high while the oldest command is ChkStart, no entropy word
+is held and the port offers none. The progress watchdog pauses on it.
+
+Every multiplier of the checker (Horner lanes, combine and shadow unit) takes
+its operands from four registers, one per 16x16 partial product, so that no
+register drives the whole first stage. The copies carry no residue. A flip in
+any of them either leaves the product unchanged or changes it by a nonzero
+amount mod p, which can only make a later compare fail.
 
 A few rules keep the checker's lanes and streams in step with the passes:
 
@@ -158,6 +299,43 @@ A few rules keep the checker's lanes and streams in step with the passes:
 - A PMAC whose destination lacks a shadow first captures it in a read-only
   pass.
 
+Staged stores and the commit
+----------------------------
+
+A STORE runs at its place in the job, but only into the DMA's staging RAM.
+The sequencer clears staging when it accepts a job, and the DMA appends each
+STORE after the ones already staged. Ahead of each STORE pass the sequencer
+sends ChkStoreEval or ChkStoreCapture, and the write-port taps of the pass
+carry the slot position of every lane output 0. A source without a shadow is
+evaluated from the pass's own reads in the same list.
+
+The job commits when every command has finished, the checker is idle after
+ChkEnd and the last writes have drained. The sequencer then pulses the
+commit and waits in its own state for the DMA to report the commit done,
+and only then gives the result. A job that staged nothing goes straight to
+its result, so jobs on resident slots spend no cycles on the commit.
+
+Two checks of the job's descriptor run after the field, mask and set checks,
+one command a cycle, and only in a job with a LOAD or STORE:
+
+- The STOREs of the job together must fit in StagingBeats beats, counted
+  with ``store_beats()`` from each buffer's offset in the beat. The first
+  STORE that does not fit fails the job with ERROR DESCRIPTOR.
+- A LOAD whose byte range overlaps that of an earlier STORE of the same job
+  fails with ERROR DESCRIPTOR, because the LOAD would read memory as it was
+  before the job.
+
+Progress watchdog
+-----------------
+
+The sequencer counts the cycles of a running job without progress, from the
+cycle after the accept to the result, and not in recovery. Progress is a
+lane issue (the parameter generator's too), a scratchpad write, a checker
+command, tap or table read, or a DMA handshake or staging write. The count
+pauses while the DMA waits on the bus and while the checker waits for an
+entropy word. When it reaches WATCHDOG.LIMIT the job ends with FAULT and
+detector 8 and goes through the usual recovery.
+
 Recovery
 --------
 
@@ -170,10 +348,14 @@ response. A job that ends in an error of any kind leaves none of its
 destination slots valid, because a slot that was half written would
 otherwise carry a valid tag.
 
-Coefficients on their way to a STORE carry their residue into the DMA's
-store queue, where it is checked as each group leaves the queue. A mismatch
-poisons the beat, and that beat and every later beat of the store go out
-with zero strobes. A job whose STORE has started is not retried, because
-its destination may be partly written and may be an operand of the retry.
-The destination is therefore not always left untouched: the record's
-PARTIAL bit says whether any of it was written.
+Before the commit an error leaves memory untouched. The DMA discards
+staging on the abort, and a FAULT may be retried under the usual conditions.
+Once the commit has started the job is never retried. A detection during the
+commit goes through recovery as before, and the abort makes the DMA finish
+every burst it owes with zero strobes. The record then takes PARTIAL from
+the DMA's commit report. A write error of the commit ends the job with that
+error, COMMAND naming the STORE of the failing burst and PARTIAL set.
+Recovery gives the result only after the DMA has reported the commit over.
+
+The result leaves the sequencer from registers, one cycle after the
+decision.
