@@ -29,6 +29,8 @@ gatesyn ref --top "$unit" \
 cp "$netlist" "$folder/in/net.v"
 
 # JOB
+# The reset is named because synthesis may encode a state machine anew, and
+# without a reset the netlist could start in a state that the RTL lacks.
 lib_dir=$platform_dir/lib/NLDM
 libraries=""
 for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -47,6 +49,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk_i']
+reset: {rst_ni: 0}
+reset_cycles: 1
 budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'equiv.log'
