@@ -26,7 +26,7 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    ?= 0.60
 ifeq ($(DESIGN_NAME),ond_twiddle)
 export CORE_UTILIZATION ?= 20
-else ifeq ($(DESIGN_NAME),ond_scratchpad)
+else ifneq ($(filter ond_scratchpad ond_dma,$(DESIGN_NAME)),)
 export CORE_UTILIZATION ?= 30
 else
 export CORE_UTILIZATION ?= 45
