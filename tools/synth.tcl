@@ -84,7 +84,13 @@ set_thread_count 1
 read_sdc $sdc_file
 
 # SYNTHESIS
-synthesize -effort medium
+# The inner stages are kept where the caller names a folder for them, as hints
+# for the equivalence check of the netlist.
+set synth_options [list -effort medium]
+if {[info exists ::env(SYNTH_STAGES_DIR)] && $::env(SYNTH_STAGES_DIR) ne ""} {
+  lappend synth_options -stages $::env(SYNTH_STAGES_DIR)
+}
+synthesize {*}$synth_options
 
 # REPORTS
 write_netlist [file join $out_dir $top.v]
