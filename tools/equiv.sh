@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# Usage: equiv.sh BUILD UNIT NETLIST FOLDER PLATFORM_DIR [BUDGET_S]
+# Usage: equiv.sh BUILD UNIT NETLIST STAGES FOLDER PLATFORM_DIR [BUDGET_S]
 set -euo pipefail
 
 build=$1
 unit=$2
 netlist=$3
-folder=$4
-platform_dir=$5
-budget=${6:-1800}
+stages=$4
+folder=$5
+platform_dir=$6
+budget=${7:-1800}
 repo=$(pwd -P)
 
 if [[ ! -f $netlist ]]; then
@@ -27,6 +28,13 @@ gatesyn ref --top "$unit" \
   -F "$repo/rtl/ond_$build.f" -F "$repo/rtl/ond_macros.f" > "$folder/ref.log" 2>&1 \
   || { tail -20 "$folder/ref.log"; echo "FAIL equiv $build $unit: no reference"; exit 1; }
 cp "$netlist" "$folder/in/net.v"
+
+# Stages of synthesis guide the search where the unit was synthesized with them
+hints=""
+if [[ -d $stages ]]; then
+  cp -r "$stages" "$folder/in/stages"
+  hints="hints: ['in/stages']"
+fi
 
 # JOB
 # The reset is named because synthesis may encode a state machine anew, and
@@ -54,6 +62,7 @@ reset_cycles: 1
 budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'equiv.log'
+$hints
 EOF
 
 # CHECK
