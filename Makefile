@@ -197,8 +197,9 @@ pnr: $(PNR_REGFILE_LEF)
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)/synth
 	@date +%s > $(PNR_DIR)/start_s
-	$(SYNTH) $(SYNTH_SCRIPT) $(PNR_UNIT) rtl/ond_$(PNR_BUILD).f \
-	  syn/ond_top.sdc $(PNR_DIR)/synth $(ASAP7_PLATFORM) > $(PNR_DIR)/synth/synth.log 2>&1 \
+	SYNTH_STAGES_DIR=$(PNR_DIR)/synth/stages $(SYNTH) $(SYNTH_SCRIPT) $(PNR_UNIT) \
+	  rtl/ond_$(PNR_BUILD).f syn/ond_top.sdc $(PNR_DIR)/synth $(ASAP7_PLATFORM) \
+	  > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=$(PNR_UNIT) FLOW_VARIANT=$(PNR_BUILD) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
@@ -228,8 +229,8 @@ EQUIV_RUNS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,$(PNR_UNITS_
 
 equiv:
 	$(EQUIV_SCRIPT) $(PNR_BUILD) $(PNR_UNIT) \
-	  $(PNR_DIR)/results/asap7/ondangwa/$(PNR_BUILD)/6_final.v $(PNR_DIR)/equiv \
-	  $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+	  $(PNR_DIR)/results/asap7/ondangwa/$(PNR_BUILD)/6_final.v $(PNR_DIR)/synth/stages \
+	  $(PNR_DIR)/equiv $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
 
 equiv-all: $(EQUIV_RUNS)
 
