@@ -32,6 +32,13 @@ else
 export CORE_UTILIZATION ?= 45
 endif
 
+# The large DMA needs more than 18,000 hold buffers at the fast corner, and at
+# the default density the rows where they belong fill up before hold is met.
+ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),ond_dma-large)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY    = 0.50
+endif
+
 # Macro channels: the register file has all 210 pins on one 33.6 um edge of
 # M4, so the placement halo and the rows and supply straps are kept 10 um
 # and 4 um clear of it for the router to reach them.
