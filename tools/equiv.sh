@@ -37,6 +37,13 @@ if [[ -d $stages ]]; then
 fi
 
 # JOB
+# Where the reference holds x (an index past the end of an array, say), any
+# value of the netlist is taken there, as the reference writer asks.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$folder/in/findings.txt"; then
+  golden_x=dont_care
+fi
+
 # The reset is named because synthesis may encode a state machine anew, and
 # without a reset the netlist could start in a state that the RTL lacks.
 lib_dir=$platform_dir/lib/NLDM
@@ -54,7 +61,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [$libraries]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 reset: {rst_ni: 0}
@@ -72,7 +79,7 @@ status=0
 (cd "$folder" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
 seconds=$(($(date +%s) - start))
 if [[ $status -eq 0 ]]; then
-  echo "PASS equiv $build $unit: routed netlist equal to the RTL ($seconds s)"
+  echo "PASS equiv $build $unit: routed netlist equal to the RTL, golden_x $golden_x ($seconds s)"
 else
   tail -5 "$folder/run.log"
   echo "FAIL equiv $build $unit: exit $status after $seconds s"
