@@ -165,7 +165,8 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 # LAYOUT
 # One unit at a time, synthesized alone (make pnr PNR_BUILD=small PNR_UNIT=ond_twiddle).
 # The large build's butterfly array and checker are past 40,000 cells, so they
-# are laid out as one lane and one lane group.
+# are laid out as one lane and one lane group. Its DMA and scratchpad are past
+# that size too but have no lane or group parameter, and are laid out whole.
 PNR_ROOT  := build_pnr
 PNR_BUILD ?= small
 PNR_UNIT  ?= ond_bfly_array
