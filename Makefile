@@ -211,21 +211,81 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@cat $(SYNTH_DIR)/$*/results.rpt
 
 # LAYOUT
-# One unit at a time, synthesized alone (make pnr PNR_BUILD=small PNR_UNIT=ond_twiddle)
+# One unit at a time, synthesized alone (make pnr PNR_BUILD=small PNR_UNIT=ond_twiddle).
+# The large build's butterfly array and checker are past 40,000 cells, so they
+# are laid out as one lane and one lane group. Its DMA and scratchpad are past
+# that size too but have no lane or group parameter, and are laid out whole.
+PNR_ROOT  := build_pnr
 PNR_BUILD ?= small
 PNR_UNIT  ?= ond_bfly_array
-PNR_DIR   := $(BUILD_DIR)/pnr/$(PNR_BUILD)/$(PNR_UNIT)
-NUM_CORES ?= $(shell nproc)
+PNR_DIR   := $(PNR_ROOT)/$(PNR_BUILD)/$(PNR_UNIT)
+NUM_CORES ?= 3
 
-pnr:
+PNR_UNITS_small := ond_host ond_dma ond_seq ond_param_gen ond_scratchpad ond_twiddle \
+                   ond_bfly_array ond_checker
+PNR_UNITS_large := ond_host ond_dma ond_seq ond_param_gen ond_scratchpad ond_twiddle \
+                   ond_bfly_lane ond_chk_group
+PNR_RUNS := $(foreach build,$(BUILDS),$(addprefix pnr-$(build)-,$(PNR_UNITS_$(build))))
+
+.PHONY: pnr-all $(PNR_RUNS)
+
+# The register file's abstract leaves a 0.1 um strip of M4 open at its pin edges,
+# under its own supply straps, and the router fills it with wires that break
+# spacing. The router gets a copy with that layer obstructed over the whole macro,
+# as the other macros of the platform have it. Pins and size are unchanged.
+PNR_REGFILE_LEF := $(PNR_ROOT)/lef/fakeregfile_128x64.lef
+
+$(PNR_REGFILE_LEF): $(ASAP7_PLATFORM)/lef/fakeregfile_128x64.lef
+	@mkdir -p $(dir $@)
+	sed 's/RECT 0.1 0 8.260 33.600/RECT 0 0 8.360 33.600/' $< > $@.tmp
+	test $$(grep -c 'RECT 0 0 8.360 33.600' $@.tmp) -eq 4 \
+	  || { echo "register file obstruction not found in $<"; exit 1; }
+	mv $@.tmp $@
+
+pnr: $(PNR_REGFILE_LEF)
+	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)/synth
-	$(SYNTH) $(SYNTH_SCRIPT) $(PNR_UNIT) rtl/ond_$(PNR_BUILD).f \
-	  syn/ond_top.sdc $(PNR_DIR)/synth $(ASAP7_PLATFORM) > $(PNR_DIR)/synth/synth.log 2>&1 \
+	@date +%s > $(PNR_DIR)/start_s
+	SYNTH_STAGES_DIR=$(PNR_DIR)/synth/stages $(SYNTH) $(SYNTH_SCRIPT) $(PNR_UNIT) \
+	  rtl/ond_$(PNR_BUILD).f syn/ond_top.sdc $(PNR_DIR)/synth $(ASAP7_PLATFORM) \
+	  > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  DESIGN_NAME=$(PNR_UNIT) FLOW_VARIANT=$(PNR_BUILD) WORK_HOME=$(CURDIR)/$(PNR_DIR) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(PNR_UNIT).v \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
+	  REGFILE_LEF=$(CURDIR)/$(PNR_REGFILE_LEF) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES) \
+	  > $(PNR_DIR)/flow.log 2>&1 \
+	  || echo "layout flow failed, see $(PNR_DIR)/flow.log"
+	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/start_s) )) > $(PNR_DIR)/run_time_s
+	@$(PYTHON) syn/pnr/check_unit.py --build $(PNR_BUILD) --unit $(PNR_UNIT) $(PNR_DIR) \
+	  > $(PNR_DIR)/summary.txt; status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
+
+# Every unit of both builds; make -k -j2 pnr-all runs two flows at once. Each
+# flow runs its own steps in order (-j1), as parallel steps of one flow race on
+# the files they share.
+pnr-all: $(PNR_RUNS)
+	@cat $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS_$(build)),$(PNR_ROOT)/$(build)/$(unit)/summary.txt))
+
+$(PNR_RUNS): pnr-%:
+	$(MAKE) pnr PNR_BUILD=$(firstword $(subst -, ,$*)) PNR_UNIT=$(patsubst $(firstword $(subst -, ,$*))-%,%,$*)
+
+# LAYOUT EQUIVALENCE
+# The routed netlist of one unit against its RTL (make equiv-unit PNR_BUILD=small PNR_UNIT=ond_twiddle),
+# or of every unit (make equiv-pnr)
+EQUIV_BUDGET_S ?= 1800
+EQUIV_RUNS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,$(PNR_UNITS_$(build))))
+
+.PHONY: equiv-unit equiv-pnr $(EQUIV_RUNS)
+
+equiv-unit:
+	$(EQUIV_SCRIPT) $(PNR_BUILD) $(PNR_UNIT) \
+	  $(PNR_DIR)/results/asap7/ondangwa/$(PNR_BUILD)/6_final.v $(PNR_DIR)/synth/stages \
+	  $(PNR_DIR)/equiv $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+
+equiv-pnr: $(EQUIV_RUNS)
+
+$(EQUIV_RUNS): equiv-%:
+	$(MAKE) equiv-unit PNR_BUILD=$(firstword $(subst -, ,$*)) PNR_UNIT=$(patsubst $(firstword $(subst -, ,$*))-%,%,$*)
 
 # MUTANTS
 # Planted one-line faults, each applied to a copy of the tree (dv/mutants)
@@ -249,13 +309,7 @@ GLS_TEST     ?= param_and_multiply
 GLS_CELLS     = $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
                 $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
 
-# Layout results of each unit (make pnr), and a tree of the commit they were
-# built from, whose RTL and synthesis script give the reference and the hints
-PNR_ROOT     ?= $(BUILD_DIR)/pnr
-PNR_TREE     ?= .
-PNR_UNITS    ?= $(foreach pair,$(SYNTH_UNITS),$(word 2,$(subst :, ,$(pair))))
-
-.PHONY: netlist equiv gls flips equiv-pnr
+.PHONY: netlist equiv gls flips
 .PHONY: $(addprefix equiv-,$(BUILDS)) $(addprefix gls-,$(BUILDS))
 
 netlist: equiv gls flips
@@ -311,28 +365,6 @@ $(foreach build,$(BUILDS),$(foreach kind,$(FLIP_KINDS),\
 .PHONY: $(FLIP_TARGETS)
 flips: $(FLIP_TARGETS)
 
-# Equivalence of every routed unit found under PNR_ROOT, each against its
-# own synthesis with stages (make equiv-pnr PNR_ROOT=... PNR_TREE=...)
-define equiv_pnr_rule
-equiv-pnr-$(1)-$(2):
-	@mkdir -p $(NETLIST_DIR)/pnr/$(1)/$(2)/synth
-	@test -f "$$(firstword $$(wildcard $(PNR_ROOT)/$(1)/$(2)/results/asap7/*/$(1)/6_final.v))" \
-	  || { echo "no routed netlist of $(2) ($(1)) under $(PNR_ROOT)"; exit 1; }
-	cd $(PNR_TREE) && $$(EQUIV_SYNTH) $(abspath $(NETLIST_DIR))/pnr/$(1)/$(2)/synth/stages $(2) \
-	  rtl/ond_$(1).f syn/ond_top.sdc $(abspath $(NETLIST_DIR))/pnr/$(1)/$(2)/synth \
-	  $$(ASAP7_PLATFORM) > $(abspath $(NETLIST_DIR))/pnr/$(1)/$(2)/synth/synth.log 2>&1 \
-	  || { tail -20 $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/synth.log; exit 1; }
-	$$(EQUIV_JOB) $(NETLIST_DIR)/pnr/$(1)/$(2)/equiv $(2) $(PNR_TREE)/rtl/ond_$(1).f \
-	  $$(firstword $$(wildcard $(PNR_ROOT)/$(1)/$(2)/results/asap7/*/$(1)/6_final.v)) \
-	  $(NETLIST_DIR)/pnr/$(1)/$(2)/synth/stages $$(ASAP7_PLATFORM) $$(EQUIV_BUDGET_S)
-EQUIV_PNR_TARGETS += equiv-pnr-$(1)-$(2)
-endef
-
-$(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS),\
-  $(eval $(call equiv_pnr_rule,$(build),$(unit)))))
-
-.PHONY: $(EQUIV_PNR_TARGETS)
-equiv-pnr: $(EQUIV_PNR_TARGETS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -351,12 +351,9 @@ Where the reference has such a read, its unknowns are taken as don't care.
 Elsewhere the netlist must agree with the RTL whatever an unknown holds.
 
 Routed units are checked one at a time against a reference of the same unit
-(``make equiv-pnr PNR_ROOT=<layout folder> PNR_TREE=<tree>``). ``PNR_TREE`` is
-a copy of the ``rtl``, ``syn`` and ``tools`` folders of the commit that the
-layout was built from, which may be older than the working tree. The unit is
-synthesized once more from that tree for its stages. With the stages of a
-newer synthesis script the routed sequencer was still undecided after six
-minutes, and with those of its own script it was proved in under one.
+by ``make equiv-pnr`` (every unit) or ``make equiv-unit`` (one unit), with the
+stages of the unit's own layout synthesis as hints. Their results are in the
+layout table of the synthesis notes.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -428,9 +425,9 @@ flip pack                              DMA, 9 s                DMA, 25 s
 target_multiply also passes on both netlists, and its cycle counts (3,678 and
 8,030 in the small build, 984 in the large one) equal those of the RTL.
 
-The routed units below were checked with ``make equiv-pnr``, each against the
-RTL it was laid out from. The layout flow runs the same kind of check on
-every unit it finishes and records the result with the layout.
+Before the layout flow had its own check, four routed units of earlier RTL
+were checked against the RTL they were laid out from, each with the stages of
+a synthesis of that RTL as hints.
 
 =====  =================  ==================================  ==============  ======
 build  unit               RTL of the layout                   unknowns        time
@@ -451,7 +448,6 @@ Not run on the netlists:
 * timing simulation with back-annotated delays,
 * simulation of the routed netlists, and flips in them,
 * the other top-level tests and the fault campaign,
-* the routed units of the current RTL, which layout had not finished.
 
 Not covered yet
 ---------------
