@@ -100,16 +100,31 @@ vectors:
 	diff -r -q $(BUILD_DIR)/vectors dv/tests/cases
 
 # COVERAGE
-# Line, branch and cover-point coverage of the top-level tests, built with Verilator
+# Line, branch and cover-point coverage of the top-level tests and some unit
+# tests, built with Verilator
 COVERAGE_DIR   := $(BUILD_DIR)/coverage
 COVERAGE_MIN   ?= 90
 COVERAGE_TESTS ?= param_and_multiply roundtrip target_multiply target_busy descriptor_errors \
                   widths pointwise bus_errors reset_traffic rings registers backpressure \
                   random_jobs resident_ops flow_control ring_errors store_fault_retry \
                   load_error_slot prefetch_discard reset_idle reset_busy record_write_error \
-                  store_error_other_ring two_sets cpl_ring_full fetch_error
+                  store_error_other_ring two_sets cpl_ring_full fetch_error fault_recovery \
+                  fault_r7_store fault_r10_twiddle_ecc fault_twiddle_mid_layer fault_campaign
+
+# fault_r1_resident and fault_r2_select are left out, because Verilator drives
+# a net again at once and so never sees their flips on nets.
+
+# The campaign is cut to its first jobs, which already flip every kind of site
+# and retry on ring 1. One argument per test, without spaces.
+COVERAGE_ARGS_fault_campaign := +fault_jobs=200
+
 COVERAGE_FLAGS := --cc --exe --build --timing --assert --coverage-line --coverage-user \
                   -Wno-fatal -Wno-lint -Wno-style -j 2
+
+# Unit testbenches run as well (unit:testbench), because only they put single
+# bit errors into the SECDED decoders. Their models are given the top-level
+# class name, so one harness serves every model.
+COVERAGE_UNITS ?= scratchpad:tb_scratchpad twiddle:tb_twiddle
 
 .PHONY: coverage
 coverage:
@@ -121,12 +136,26 @@ coverage:
 	    --top-module tb_top -Mdir $(COVERAGE_DIR)/$$build/obj -o tb_top \
 	    > $(COVERAGE_DIR)/$$build/build.log 2>&1 \
 	    || { tail -20 $(COVERAGE_DIR)/$$build/build.log; exit 1; }; \
-	  for test in $(COVERAGE_TESTS); do \
+	  for entry in $(foreach test,$(COVERAGE_TESTS),$(test)@$(COVERAGE_ARGS_$(test))); do \
+	    test=$${entry%%@*}; \
 	    run=$(COVERAGE_DIR)/$$build/runs/$$test; \
-	    $(COVERAGE_DIR)/$$build/obj/tb_top +test=$$test +seed=$(SEED) \
+	    $(COVERAGE_DIR)/$$build/obj/tb_top +test=$$test +seed=$(SEED) $${entry#*@} \
 	      +verilator+coverage+file+$$run.dat > $$run.log 2>&1; \
 	    echo "$$?" > $$run.log.rc; \
 	    test -s $$run.dat || { echo "no coverage from $$build $$test"; exit 1; }; \
+	  done; \
+	  for pair in $(COVERAGE_UNITS); do \
+	    unit=$${pair%%:*}; \
+	    bench=$${pair#*:}; \
+	    run=$(COVERAGE_DIR)/$$build/runs/unit_$$bench; \
+	    echo "build coverage model ($$build $$bench)"; \
+	    verilator $(COVERAGE_FLAGS) -F dv/unit/$$unit/tb_$$build.f dv/scripts/coverage_main.cpp \
+	      --top-module $$bench --prefix Vtb_top -Mdir $(COVERAGE_DIR)/$$build/$$bench -o tb_top \
+	      > $(COVERAGE_DIR)/$$build/$$bench.log 2>&1 \
+	      || { tail -20 $(COVERAGE_DIR)/$$build/$$bench.log; exit 1; }; \
+	    $(COVERAGE_DIR)/$$build/$$bench/tb_top +verilator+coverage+file+$$run.dat > $$run.log 2>&1; \
+	    echo "$$?" > $$run.log.rc; \
+	    test -s $$run.dat || { echo "no coverage from $$build $$bench"; exit 1; }; \
 	  done; \
 	done
 	@for rc in $(COVERAGE_DIR)/*/runs/*.rc; do \

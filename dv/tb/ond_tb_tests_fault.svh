@@ -173,6 +173,8 @@ task take_fault_record(output ond_tb_record record, output bit hung, input u64_t
   end
   record.read(mem, record_addr(cpl_cons));
   last_record = record;
+  host_cover_init();
+  host_cover.record(record);
   if (verbose) $display("INFO: cycle %0d record %s", cycle, record.describe());
   record_rings.push_back(record.ring);
   cpl_cons++;
