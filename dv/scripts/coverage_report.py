@@ -12,35 +12,29 @@ EXCLUDED_UNITS = {
 }
 
 CONSTANT_FUNCTION = (
-    "constant function, called only from a localparam initializer, so it runs at "
-    "elaboration and never in simulation"
+    "constant function, called only from localparam initializers and generate "
+    "conditions, so it runs at elaboration and never in simulation"
 )
 TWO_STATE_GUARD = (
     "assertion guard on unknown inputs, whose else path needs an X that the two-state "
-    "coverage simulator never has; compiled out for synthesis"
-)
-ASSERTION_CONDITION = (
-    "condition computed only for an assertion, true only when the assertion fails; "
-    "compiled out for synthesis"
+    "coverage simulator never has, and which is compiled out for synthesis"
 )
 
-# Code that no passing simulation can reach, as (file, first text, last text,
-# branch kind, reason). Without a kind, the lines from the one holding the
-# first text to the next one holding the last text (or the first line alone)
-# are left out, with every branch on them. With a kind, only the branch points
-# of that kind on the first line are left out. Each first text must be found
-# exactly once, and an excluded point that is hit fails the run, so a stale or
-# wrong exclusion is seen.
+# Code that no simulation can reach, as (file, first text, last text, reason).
+# The lines from the one holding the first text to the next one holding the
+# last text (or the first line alone) are left out, with every branch on them.
+# Each first text must be found exactly once, and an excluded point that is
+# hit fails the run, so a stale or wrong exclusion is seen.
 EXCLUDED_CODE = [
-    ("common/ond_secded_enc.sv", "] check_masks()", "endfunction", None, CONSTANT_FUNCTION),
-    ("common/ond_secded_dec.sv", "] check_masks()", "endfunction", None, CONSTANT_FUNCTION),
-    ("common/ond_secded_dec.sv", "] positions()", "endfunction", None, CONSTANT_FUNCTION),
-    ("common/ond_secded_dec.sv", "if (!$isunknown(code_i))", None, None, TWO_STATE_GUARD),
-    ("common/ond_residue.sv", "function automatic int unsigned terms_at", "endfunction", None, CONSTANT_FUNCTION),
-    ("common/ond_residue.sv", "if (!$isunknown(value_i))", None, None, TWO_STATE_GUARD),
+    ("common/ond_secded_enc.sv", "] check_masks()", "endfunction", CONSTANT_FUNCTION),
+    ("common/ond_secded_dec.sv", "] check_masks()", "endfunction", CONSTANT_FUNCTION),
+    ("common/ond_secded_dec.sv", "] positions()", "endfunction", CONSTANT_FUNCTION),
+    ("common/ond_secded_dec.sv", "if (!$isunknown(code_i))", None, TWO_STATE_GUARD),
+    ("common/ond_residue.sv", "function automatic int unsigned terms_at", "endfunction", CONSTANT_FUNCTION),
+    ("common/ond_residue.sv", "if (!$isunknown(value_i))", None, TWO_STATE_GUARD),
 ]
 
-# Covergroups of the test plan; every bin of each must be hit
+# Covergroups of the test plan, whose bins must all be hit
 PLAN_COVERGROUPS = ["record_cg", "scenario_cg"]
 
 RTL_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl")
@@ -110,10 +104,9 @@ def read_branches(points):
 
 
 def find_code(sources, errors):
-    """Excluded lines as {(rtl file, line): reason}, branches as {(rtl file, line, kind): reason}."""
+    """Excluded lines as {(rtl file, line): reason}."""
     lines = {}
-    branches = {}
-    for relative, first, last, kind, reason in EXCLUDED_CODE:
+    for relative, first, last, reason in EXCLUDED_CODE:
         if relative not in sources:
             errors.append(f"excluded file {relative} not in the coverage data")
             continue
@@ -122,9 +115,6 @@ def find_code(sources, errors):
         starts = [number for number, line in enumerate(text, 1) if first in line]
         if len(starts) != 1:
             errors.append(f"exclusion '{first}' found {len(starts)} times in {relative}")
-            continue
-        if kind is not None:
-            branches[(relative, starts[0], kind)] = reason
             continue
         end = starts[0]
         if last is not None:
@@ -135,7 +125,7 @@ def find_code(sources, errors):
             end = ends[0]
         for number in range(starts[0], end + 1):
             lines[(relative, number)] = reason
-    return lines, branches
+    return lines
 
 
 def read_cover_points(points):
@@ -177,17 +167,14 @@ def main():
     if not lines or not branches:
         print("no RTL line or branch in the coverage data")
         return 1
-    excluded, excluded_kinds = find_code(sources, errors)
-
-    def branch_excluded(key):
-        return key[:2] in excluded or (key[0], key[1], key[3]) in excluded_kinds
+    excluded = find_code(sources, errors)
 
     # Excluded points must never be reached
     for key, hits in sorted(lines.items()):
         if key in excluded and hits:
             errors.append(f"excluded line {key[0]}:{key[1]} was hit ({hits})")
     for key, taken in sorted(branches.items()):
-        if branch_excluded(key) and taken:
+        if key[:2] in excluded and taken:
             errors.append(f"excluded branch {key[0]}:{key[1]} {key[3]} was taken ({taken})")
 
     per_unit = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
@@ -203,7 +190,7 @@ def main():
             missed.append(f"line {key[0]}:{key[1]}")
     for key, taken in branches.items():
         counts = per_unit[rtl_unit(key[0])]
-        if branch_excluded(key):
+        if key[:2] in excluded:
             counts[5] += 1
             continue
         counts[3] += 1
@@ -231,9 +218,7 @@ def main():
     )
 
     reasons = collections.Counter(excluded[key] for key in lines if key in excluded)
-    for key in branches:
-        if branch_excluded(key):
-            reasons[excluded.get(key[:2]) or excluded_kinds[(key[0], key[1], key[3])]] += 1
+    reasons.update(excluded[key[:2]] for key in branches if key[:2] in excluded)
     for reason, count in sorted(reasons.items()):
         print(f"excluded, {count} lines and branches: {reason}")
     if args.list:
