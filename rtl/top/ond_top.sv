@@ -92,7 +92,6 @@ module ond_top
   xfer_req_t                       xfer_req;
   logic                            xfer_done;
   xfer_status_e                    xfer_status;
-  logic                            xfer_partial;
   logic                            ld_valid;
   logic                            ld_ready;
   raw_t         [    NumLanes-1:0] ld_data;
@@ -198,6 +197,11 @@ module ond_top
   logic                            chk_clear;
   logic                            seq_err_parity;
   logic                            seq_err_counter;
+  logic                            seq_job_active;
+  logic                            chk_entropy_wait;
+  logic                            chk_idle_fault;
+  logic                            dma_desc_fault;
+  logic         [            15:0] progress_limit;
 
   // REGISTER FILE AND RING MANAGER
   ond_host u_host (
@@ -227,7 +231,7 @@ module ond_top
       .desc_rsp_data_i (desc_rsp_data),
       .desc_rsp_last_i (desc_rsp_last),
       .desc_rsp_resp_i (desc_rsp_resp),
-      .desc_fault_i    (1'b0),
+      .desc_fault_i    (dma_desc_fault),
       .rec_req_valid_o (rec_req_valid),
       .rec_req_ready_i (rec_req_ready),
       .rec_req_addr_o  (rec_req_addr),
@@ -240,15 +244,22 @@ module ond_top
       .result_valid_i  (result_valid),
       .result_i        (result),
       .engine_idle_i   (seq_idle && dma_idle),
-      .idle_fault_i    (1'b0),
-      // The progress bound has no reader until the sequencer takes it
-      /* verilator lint_off PINCONNECTEMPTY */
-      .progress_limit_o(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .idle_fault_i    (chk_idle_fault),
+      .progress_limit_o(progress_limit),
       .irq_o           (irq_o)
   );
 
   // DMA
+  logic                            dma_stage_clear;
+  logic                            dma_commit;
+  logic                            dma_commit_busy;
+  logic                            dma_commit_done;
+  xfer_status_e                    dma_commit_status;
+  logic                            dma_commit_partial;
+  logic         [             2:0] dma_commit_command;
+  logic                            dma_progress;
+  logic                            dma_bus_wait;
+
   ond_dma u_dma (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -303,7 +314,6 @@ module ond_top
       .xfer_req_i      (xfer_req),
       .xfer_done_o     (xfer_done),
       .xfer_status_o   (xfer_status),
-      .xfer_partial_o  (xfer_partial),
       .ld_valid_o      (ld_valid),
       .ld_ready_i      (ld_ready),
       .ld_data_o       (ld_data),
@@ -312,9 +322,19 @@ module ond_top
       .st_poison_i     (st_poison),
       .st_residue_i    (st_residue),
       .st_credit_o     (st_credit),
+      .stage_clear_i   (dma_stage_clear),
+      .commit_i        (dma_commit),
+      .commit_busy_o   (dma_commit_busy),
+      .commit_done_o   (dma_commit_done),
+      .commit_status_o (dma_commit_status),
+      .commit_partial_o(dma_commit_partial),
+      .commit_command_o(dma_commit_command),
       .abort_i         (dma_abort),
       .idle_o          (dma_idle),
-      .err_dup_o       (dma_err_dup)
+      .err_dup_o       (dma_err_dup),
+      .desc_fault_o    (dma_desc_fault),
+      .progress_o      (dma_progress),
+      .bus_wait_o      (dma_bus_wait)
   );
 
   // Stores take lane output 0 of the cycle that the sequencer marks
@@ -341,7 +361,6 @@ module ond_top
       .xfer_req_o          (xfer_req),
       .xfer_done_i         (xfer_done),
       .xfer_status_i       (xfer_status),
-      .xfer_partial_i      (xfer_partial),
       .ld_valid_i          (ld_valid),
       .ld_ready_o          (ld_ready),
       .ld_data_i           (ld_data),
@@ -350,6 +369,15 @@ module ond_top
       .st_credit_i         (st_credit),
       .dma_abort_o         (dma_abort),
       .dma_idle_i          (dma_idle),
+      .stage_clear_o       (dma_stage_clear),
+      .commit_o            (dma_commit),
+      .commit_busy_i       (dma_commit_busy),
+      .commit_done_i       (dma_commit_done),
+      .commit_status_i     (dma_commit_status),
+      .commit_partial_i    (dma_commit_partial),
+      .commit_command_i    (dma_commit_command),
+      .dma_progress_i      (dma_progress),
+      .dma_bus_wait_i      (dma_bus_wait),
       .sp_rd_x_o           (sp_rd_x),
       .sp_rd_y_o           (sp_rd_y),
       .sp_rd_w_o           (sp_rd_w),
@@ -410,6 +438,10 @@ module ond_top
       .chk_abort_i         (chk_abort),
       .chk_detector_i      (chk_detector),
       .chk_clear_o         (chk_clear),
+      .chk_step_i          (tw_chk_rd_valid && tw_chk_rd_ready),
+      .entropy_wait_i      (chk_entropy_wait),
+      .job_active_o        (seq_job_active),
+      .progress_limit_i    (progress_limit),
       .err_parity_o        (seq_err_parity),
       .err_counter_o       (seq_err_counter)
   );
@@ -550,10 +582,7 @@ module ond_top
       .rst_ni            (rst_ni),
       .entropy_valid_i   (entropy_valid_i),
       .entropy_ready_o   (entropy_ready_o),
-      // verilator lint_off PINCONNECTEMPTY
-      // Not taken by the sequencer and the host yet
-      .entropy_wait_o    (),
-      // verilator lint_on PINCONNECTEMPTY
+      .entropy_wait_o    (chk_entropy_wait),
       .entropy_data_i    (entropy_data_i),
       .cmd_valid_i       (chk_cmd_valid),
       .cmd_ready_o       (chk_cmd_ready),
@@ -581,13 +610,10 @@ module ond_top
       .det_counter_i     (sp_err_counter || tw_err_counter || lane_err_counter || seq_err_counter),
       .det_parity_i      (seq_err_parity),
       .det_dma_i         (dma_err_dup),
-      .job_active_i      (1'b1),
+      .job_active_i      (seq_job_active),
       .abort_o           (chk_abort),
       .detector_o        (chk_detector),
-      // verilator lint_off PINCONNECTEMPTY
-      // Not taken by the sequencer and the host yet
-      .idle_fault_o      (),
-      // verilator lint_on PINCONNECTEMPTY
+      .idle_fault_o      (chk_idle_fault),
       .clear_i           (chk_clear)
   );
 
