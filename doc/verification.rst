@@ -239,54 +239,127 @@ Coverage
 --------
 
 ``make coverage`` builds the top-level testbench of both builds under
-Verilator with line, branch and user coverage, runs the tests listed in
-``COVERAGE_TESTS`` on ``SEED``, merges the results and prints the line and
-branch percentage of every RTL unit (the folders of ``rtl/``) and in total. A
+Verilator with line, branch and user coverage and runs the tests of
+``COVERAGE_TESTS`` on ``SEED``. It also builds and runs the scratchpad and
+twiddle unit testbenches (``COVERAGE_UNITS``), because only they put
+single-bit errors into the SECDED decoders. The runs are merged, and the
+report gives the line and branch figures of every RTL unit (the folders of
+``rtl/``) and in total, and the bins of the test plan's cover points. A
 failing test still counts, because its coverage is written at the end of the
-run. The target fails when the model does not build, when a run writes no
-coverage, or when lines or branches are below ``COVERAGE_MIN`` (90%).
+run.
 
-One folder is excluded from the totals: ``rtl/macros``, the simulation models
-of the platform's SRAM macros, because the macros replace them in layout. Its
-figures are still printed.
+fault_campaign runs its first 200 jobs here (``COVERAGE_ARGS_fault_campaign``),
+which flip every kind of site and retry on ring 1. fault_r1_resident and
+fault_r2_select are left out. Their flips are on nets, which Verilator drives
+again at once, so the flips never take effect there and the tests fail. Both
+pass in the simulator.
 
-The cover points are two covergroups in the host tests, sampled on every
-record they read:
+The target fails when:
 
-* the record: error code (OK, SLOT, SLVERR, FAULT, FETCH_SLVERR), ring,
-  attempt and PARTIAL;
+* a model does not build, or a run writes no coverage
+* the total of lines or of branches is below ``COVERAGE_MIN`` (90%)
+* a covergroup of the test plan is missing, or any of its bins is not hit
+* an exclusion is not found in its file, or an excluded line or branch is hit
+
+A line counts as hit when any instance of its module hits it. Branches are the
+tool's branch points (both arms of every ``if`` and of every conditional
+operator), merged in the same way over the parameter variants of a module. We
+do not take branches from the tool's lcov file, because it lists every line
+point of a module with several parameter variants as one more branch.
+
+The cover points are two covergroups of the testbench:
+
+* the record, sampled on every record that the host tests and the fault tests
+  read (error code OK, SLOT, SLVERR, FAULT or FETCH_SLVERR, ring, attempt and
+  PARTIAL)
 * one bin for each host event a test reached: prefetch discarded, completion
   ring full, retrying ring waiting for two entries, fatal record, fetch halt,
   reset when stopped, reset with reads and with writes outstanding, store
   error while a ring waits, two sets interleaved, failed load scrubbed, store
   flip applied.
 
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is listed in ``dv/scripts/coverage_report.py`` with its reason
+and is found by its source text, not by a line number.
+
+====================  ========================================  ============================================
+excluded              where                                     reason
+====================  ========================================  ============================================
+``rtl/macros``        the whole folder, left out of the         simulation models of the platform's SRAM
+                      totals and printed                        macros, which the macros replace in layout
+constant functions    ``check_masks`` of ``ond_secded_enc``,    called only from localparam initializers
+                      ``check_masks`` and ``positions`` of      and generate conditions, so they run at
+                      ``ond_secded_dec``, ``terms_at`` of       elaboration and never in simulation
+                      ``ond_residue``
+X guards              ``if (!$isunknown(...))`` around the      the else path needs an unknown input,
+                      immediate assertions of                   which the two-state simulator never has.
+                      ``ond_secded_dec`` and ``ond_residue``    The code is compiled out for synthesis.
+====================  ========================================  ============================================
+
+These are 28 lines and 2 branches, all in ``rtl/common``.
+
+Figures of rtl/common
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rtl/common`` used to measure 79.1% of lines and 61.0% of branches. Line by
+line, the misses were:
+
+* The four constant functions above were 26 of the 28 missed lines.
+  Verilator puts line points into a function body even when the function only
+  runs at elaboration.
+* The two X guards were the other two.
+* The same function lines were counted once more among the branches, two to
+  four times each, because the lcov file lists the line points of every
+  parameter variant as branches.
+* One real branch was missed. It is the correction path of the SECDED
+  decoder (odd parity with the syndrome inside the code), which no top-level
+  test reaches. The unit testbenches now cover it.
+
+The RAM wrappers were fully covered. A generate branch that a build does not
+elaborate (macro or flop array) has no points, so it is not counted as missed.
+
 Measured coverage
 -----------------
 
-Measured by ``make coverage`` with seed 1 over the tests of ``COVERAGE_TESTS``
-in both builds, merged:
+Measured by ``make coverage`` with seed 1, both builds merged. The run took
+17 minutes on a shared machine, most of it building the six models.
 
 ===========  ==================  ==================
 unit         lines               branches
 ===========  ==================  ==================
-butterfly    203/206 98.5%       236/240 98.3%
-checker      691/701 98.6%       313/318 98.4%
-common       106/134 79.1%       47/77 61.0%
-dma          466/475 98.1%       421/426 98.8%
-regs         338/352 96.0%       104/108 96.3%
-scratchpad   216/228 94.7%       108/115 93.9%
-sequencer    1447/1465 98.8%     468/473 98.9%
-top          16/16 100%          8/8 100%
-twiddle      167/178 93.8%       46/54 85.2%
-total        3650/3755 97.2%     1751/1819 96.3%
+butterfly    204/206 99.0%       33/34 97.1%
+checker      730/739 98.8%       177/180 98.3%
+common       115/115 100%        30/30 100%
+dma          716/757 94.6%       368/390 94.4%
+regs         365/380 96.1%       102/106 96.2%
+scratchpad   222/228 97.4%       47/50 94.0%
+sequencer    1589/1612 98.6%     453/460 98.5%
+top          16/16 100%          4/4 100%
+twiddle      176/178 98.9%       32/34 94.1%
+total        4133/4231 97.7%     1246/1288 96.7%
 ===========  ==================  ==================
 
-The totals meet the requirement of 90%. The shared leaves in ``rtl/common`` are
-below it, the SECDED and residue leaves most of all, and we have not yet found
-out why the tool counts so few of their lines. The twiddle store's branches are
-at 85%. The cover points hit 24 of 25 bins. The missed bin is a retry attempt,
-because the engine does not retry the job of store_fault_retry.
+``rtl/macros`` measures 12/12 lines and 8/8 branches. All 25 cover-point bins
+are hit, among them attempt 1 from the retries of the campaign on ring 1.
+
+Eight of the 66 runs fail and still count: roundtrip in both builds, pointwise
+and random_jobs in the small build, and fault_recovery and fault_campaign in
+both builds. roundtrip fails in the same way in the simulator, with DESCRIPTOR
+records for jobs that the model accepts.
+
+What is left is reachable and stays in the figures:
+
+* detector paths that the coverage tests do not reach, such as a double error
+  on the checker's twiddle read, port and select mismatches in the scratchpad
+  and the twiddle store, address and count mismatches and bad beats in the
+  DMA's commit, and a fault in a prefetched descriptor
+* DECERR on a load and on a descriptor fetch, where the tests use SLVERR
+* saturation of the corrected-error counters
+* conditions computed only for assertions in the scratchpad and the twiddle
+  store, which are true only when an assertion fails. They are not excluded,
+  because a fault test with the assertions turned off can make them true.
 
 Fault campaign results
 ----------------------
@@ -319,9 +392,9 @@ M16 and M26 survive without a test that kills them and are listed in
 Not covered yet
 ---------------
 
-* The fault tests are not in ``COVERAGE_TESTS``, so the checker and recovery
-  paths are measured only by the error tests.
-* The cover points are sampled by the host tests alone. The records of the
+* Only the first 200 jobs of the fault campaign are in the coverage run, and
+  under Verilator the campaign's flips on nets take no effect.
+* The cover points are sampled by the host and fault tests. The records of the
   other tests are checked but not sampled.
 * The engine's reset is never applied without the memory model's. The idle
   reset relies on STATUS.STOPPED, so no transaction is outstanding when both
