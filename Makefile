@@ -122,9 +122,9 @@ COVERAGE_FLAGS := --cc --exe --build --timing --assert --coverage-line --coverag
                   -Wno-fatal -Wno-lint -Wno-style -j 2
 
 # Unit testbenches run as well (unit:testbench), because only they put single
-# bit errors into the SECDED decoders. Their models are given the top-level
-# class name, so one harness serves every model.
-COVERAGE_UNITS ?= scratchpad:tb_scratchpad twiddle:tb_twiddle
+# bit errors into the SECDED decoders and flips into the DMA's commit. Their
+# models are given the top-level class name, so one harness serves every model.
+COVERAGE_UNITS ?= scratchpad:tb_scratchpad twiddle:tb_twiddle dma:tb_dma
 
 .PHONY: coverage
 coverage:
