@@ -24,6 +24,8 @@ class ond_tb_store;
   endfunction
 endclass
 
+typedef class ond_tb_slot;
+
 class ond_tb_expect;
   ond_tb_record record;
   bit check_command;  // COMMAND is defined for this error
