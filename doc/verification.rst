@@ -240,13 +240,13 @@ Coverage
 
 ``make coverage`` builds the top-level testbench of both builds under
 Verilator with line, branch and user coverage and runs the tests of
-``COVERAGE_TESTS`` on ``SEED``. It also builds and runs the scratchpad and
-twiddle unit testbenches (``COVERAGE_UNITS``), because only they put
-single-bit errors into the SECDED decoders. The runs are merged, and the
-report gives the line and branch figures of every RTL unit (the folders of
-``rtl/``) and in total, and the bins of the test plan's cover points. A
-failing test still counts, because its coverage is written at the end of the
-run.
+``COVERAGE_TESTS`` on ``SEED``. It also builds and runs the scratchpad,
+twiddle and DMA unit testbenches (``COVERAGE_UNITS``), because only they put
+single-bit errors into the SECDED decoders and flips into the DMA's commit.
+The runs are merged, and the report gives the line and branch figures of
+every RTL unit (the folders of ``rtl/``) and in total, and the bins of the
+test plan's cover points. A failing test still counts, because its coverage
+is written at the end of the run.
 
 fault_campaign runs its first 200 jobs here (``COVERAGE_ARGS_fault_campaign``),
 which flip every kind of site and retry on ring 1. fault_r1_resident and
@@ -324,38 +324,37 @@ Measured coverage
 -----------------
 
 Measured by ``make coverage`` with seed 1, both builds merged. The run took
-17 minutes on a shared machine, most of it building the six models.
+33 minutes on a shared machine, most of it building the eight models.
 
 ===========  ==================  ==================
 unit         lines               branches
 ===========  ==================  ==================
-butterfly    204/206 99.0%       33/34 97.1%
+butterfly    239/241 99.2%       35/36 97.2%
 checker      730/739 98.8%       177/180 98.3%
-common       115/115 100%        30/30 100%
-dma          716/757 94.6%       368/390 94.4%
-regs         365/380 96.1%       102/106 96.2%
+common       209/209 100%        34/34 100%
+dma          752/757 99.3%       384/390 98.5%
+regs         370/380 97.4%       102/106 96.2%
 scratchpad   222/228 97.4%       47/50 94.0%
-sequencer    1589/1612 98.6%     453/460 98.5%
+sequencer    1589/1612 98.6%     454/460 98.7%
 top          16/16 100%          4/4 100%
 twiddle      176/178 98.9%       32/34 94.1%
-total        4133/4231 97.7%     1246/1288 96.7%
+total        4303/4360 98.7%     1269/1294 98.1%
 ===========  ==================  ==================
 
 ``rtl/macros`` measures 12/12 lines and 8/8 branches. All 25 cover-point bins
 are hit, among them attempt 1 from the retries of the campaign on ring 1.
 
-Eight of the 66 runs fail and still count: roundtrip in both builds, pointwise
-and random_jobs in the small build, and fault_recovery and fault_campaign in
-both builds. roundtrip fails in the same way in the simulator, with DESCRIPTOR
-records for jobs that the model accepts.
+Four of the 80 runs fail and still count: fault_recovery and fault_campaign
+in both builds, which fail in the simulator as well (``dv/known_issues.txt``).
+The shortened campaign reports 100 of 105 result-changing flips in the small
+build and 85 of 85 in the large one.
 
 What is left is reachable and stays in the figures:
 
-* detector paths that the coverage tests do not reach, such as a double error
-  on the checker's twiddle read, port and select mismatches in the scratchpad
-  and the twiddle store, address and count mismatches and bad beats in the
-  DMA's commit, and a fault in a prefetched descriptor
-* DECERR on a load and on a descriptor fetch, where the tests use SLVERR
+* detector paths that the coverage tests do not reach, such as a poisoned
+  word at checker setup, a store compare mismatch in the sequencer, a bad beat
+  of a record write, and a fault in a prefetched descriptor
+* DECERR on a descriptor fetch, where the tests use SLVERR
 * saturation of the corrected-error counters
 * conditions computed only for assertions in the scratchpad and the twiddle
   store, which are true only when an assertion fails. They are not excluded,
