@@ -176,38 +176,61 @@ COVERAGE_FLAGS := --cc --exe --build --timing --assert --coverage-line --coverag
 # models are given the top-level class name, so one harness serves every model.
 COVERAGE_UNITS ?= scratchpad:tb_scratchpad twiddle:tb_twiddle dma:tb_dma
 
-.PHONY: coverage
-coverage:
+# Each model is built once and each run is its own target, so make -j runs
+# them side by side
+COVERAGE_MODEL = $(COVERAGE_DIR)/$(1)/obj/tb_top
+COVERAGE_UNIT_MODEL = $(COVERAGE_DIR)/$(1)/$(2)/tb_top
+
+define coverage_build_rule
+$(call COVERAGE_MODEL,$(1)):
+	@mkdir -p $(COVERAGE_DIR)/$(1)/runs
+	@echo "build coverage model ($(1))"
+	@verilator $(COVERAGE_FLAGS) -F dv/tb/tb_$(1).f dv/scripts/coverage_main.cpp \
+	  --top-module tb_top -Mdir $(COVERAGE_DIR)/$(1)/obj -o tb_top \
+	  > $(COVERAGE_DIR)/$(1)/build.log 2>&1 \
+	  || { tail -20 $(COVERAGE_DIR)/$(1)/build.log; exit 1; }
+endef
+
+define coverage_run_rule
+$(COVERAGE_DIR)/$(1)/runs/$(2).dat: $(call COVERAGE_MODEL,$(1))
+	@echo "run coverage $(2) ($(1))"
+	@$(call COVERAGE_MODEL,$(1)) +test=$(2) +seed=$(SEED) $(COVERAGE_ARGS_$(2)) \
+	  +verilator+coverage+file+$$@ > $(COVERAGE_DIR)/$(1)/runs/$(2).log 2>&1; \
+	  echo "$$$$?" > $(COVERAGE_DIR)/$(1)/runs/$(2).log.rc
+	@test -s $$@ || { echo "no coverage from $(1) $(2)"; exit 1; }
+COVERAGE_RUNS += $(COVERAGE_DIR)/$(1)/runs/$(2).dat
+endef
+
+define coverage_unit_rule
+$(COVERAGE_DIR)/$(1)/runs/unit_$(3).dat:
+	@mkdir -p $(COVERAGE_DIR)/$(1)/runs
+	@echo "build and run coverage $(3) ($(1))"
+	@verilator $(COVERAGE_FLAGS) -F dv/unit/$(2)/tb_$(1).f dv/scripts/coverage_main.cpp \
+	  --top-module $(3) --prefix Vtb_top -Mdir $(COVERAGE_DIR)/$(1)/$(3) -o tb_top \
+	  > $(COVERAGE_DIR)/$(1)/$(3).log 2>&1 \
+	  || { tail -20 $(COVERAGE_DIR)/$(1)/$(3).log; exit 1; }
+	@$(call COVERAGE_UNIT_MODEL,$(1),$(3)) +verilator+coverage+file+$$@ \
+	  > $(COVERAGE_DIR)/$(1)/runs/unit_$(3).log 2>&1; \
+	  echo "$$$$?" > $(COVERAGE_DIR)/$(1)/runs/unit_$(3).log.rc
+	@test -s $$@ || { echo "no coverage from $(1) $(3)"; exit 1; }
+COVERAGE_RUNS += $(COVERAGE_DIR)/$(1)/runs/unit_$(3).dat
+endef
+
+$(foreach build,$(BUILDS),$(eval $(call coverage_build_rule,$(build))))
+$(foreach build,$(BUILDS),$(foreach test,$(COVERAGE_TESTS),\
+  $(eval $(call coverage_run_rule,$(build),$(test)))))
+$(foreach build,$(BUILDS),$(foreach pair,$(COVERAGE_UNITS),\
+  $(eval $(call coverage_unit_rule,$(build),$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair)))))))
+
+.PHONY: coverage coverage-clean
+coverage-clean:
 	@rm -rf $(COVERAGE_DIR)
-	@for build in $(BUILDS); do \
-	  mkdir -p $(COVERAGE_DIR)/$$build/runs; \
-	  echo "build coverage model ($$build)"; \
-	  verilator $(COVERAGE_FLAGS) -F dv/tb/tb_$$build.f dv/scripts/coverage_main.cpp \
-	    --top-module tb_top -Mdir $(COVERAGE_DIR)/$$build/obj -o tb_top \
-	    > $(COVERAGE_DIR)/$$build/build.log 2>&1 \
-	    || { tail -20 $(COVERAGE_DIR)/$$build/build.log; exit 1; }; \
-	  for entry in $(foreach test,$(COVERAGE_TESTS),$(test)@$(COVERAGE_ARGS_$(test))); do \
-	    test=$${entry%%@*}; \
-	    run=$(COVERAGE_DIR)/$$build/runs/$$test; \
-	    $(COVERAGE_DIR)/$$build/obj/tb_top +test=$$test +seed=$(SEED) $${entry#*@} \
-	      +verilator+coverage+file+$$run.dat > $$run.log 2>&1; \
-	    echo "$$?" > $$run.log.rc; \
-	    test -s $$run.dat || { echo "no coverage from $$build $$test"; exit 1; }; \
-	  done; \
-	  for pair in $(COVERAGE_UNITS); do \
-	    unit=$${pair%%:*}; \
-	    bench=$${pair#*:}; \
-	    run=$(COVERAGE_DIR)/$$build/runs/unit_$$bench; \
-	    echo "build coverage model ($$build $$bench)"; \
-	    verilator $(COVERAGE_FLAGS) -F dv/unit/$$unit/tb_$$build.f dv/scripts/coverage_main.cpp \
-	      --top-module $$bench --prefix Vtb_top -Mdir $(COVERAGE_DIR)/$$build/$$bench -o tb_top \
-	      > $(COVERAGE_DIR)/$$build/$$bench.log 2>&1 \
-	      || { tail -20 $(COVERAGE_DIR)/$$build/$$bench.log; exit 1; }; \
-	    $(COVERAGE_DIR)/$$build/$$bench/tb_top +verilator+coverage+file+$$run.dat > $$run.log 2>&1; \
-	    echo "$$?" > $$run.log.rc; \
-	    test -s $$run.dat || { echo "no coverage from $$build $$bench"; exit 1; }; \
-	  done; \
-	done
+
+coverage: coverage-clean
+	@$(MAKE) --no-print-directory coverage-report
+
+.PHONY: coverage-report
+coverage-report: $(COVERAGE_RUNS)
 	@for rc in $(COVERAGE_DIR)/*/runs/*.rc; do \
 	  test "$$(cat $$rc)" = 0 || echo "failed, coverage still counted: $${rc%.log.rc}"; \
 	done

@@ -243,45 +243,67 @@ endpoints of any run since the fixes above.
 Layout
 ------
 
-The layout results below were measured on the RTL before the multiplier and adder
-changes and before the change of register keeping, and have not been run again.
-No layout has been run on the full design. The large build's checker, scratchpad and
-butterfly array exceed 40,000 cells each, so ``make pnr`` lays out one unit at a
-time, synthesized alone with the same libraries and constraints, and every unit of
-the small build is below that size. The stock OpenROAD flow takes the settings in
-``syn/pnr/config.mk`` and the constraints in ``syn/pnr/constraint.sdc``, which time
-the reset from placement on. A unit alone sees the port delays of the top at its own
-ports, which is pessimistic for setup and optimistic for hold at the unit borders.
+``make pnr`` lays out one unit at a time with the stock OpenROAD flow, synthesized
+alone with the same libraries, from one config (``syn/pnr/config.mk``) and one
+constraint file (``syn/pnr/constraint.sdc``). ``make pnr-all`` runs every unit of
+both builds, and ``syn/pnr/check_unit.py`` reads each unit's reports and fails on a
+missing report section, an unparsed line, an unrouted net, a router DRC violation
+or negative setup or hold slack at either corner. The constraints give separate
+minimum and maximum delays on every port. Setup keeps the 50 ps clock uncertainty,
+and hold takes 25 ps, because the clock tree's measured register-to-register skew
+was 16 to 21 ps. A unit alone sees the port delays of the top at its own ports,
+which is pessimistic for setup and optimistic for hold at the unit borders.
 
-Small build, measured by ``make pnr PNR_BUILD=small PNR_UNIT=<module>``:
+The register-file macro leaves a 0.1 µm strip of M4 open beside its pins, under its
+own supply straps, and the router used it and failed with about 2,700 violations in
+the scratchpad. The layout build therefore gives the router a copy of the macro's
+outline with M4 blocked over the whole macro, as the platform's other macro has it,
+with the same pins and size, and a 10 µm halo. The copy is made in the build folder.
 
-==================  =================  ================  ===============  ========================
-unit                setup slack, slow  hold slack, fast  router DRC       result
-==================  =================  ================  ===============  ========================
-``ond_bfly_array``  +96.9 ps           +1.6 ps           0                pass
-``ond_checker``     +101.8 ps          −1.6 ps           0                fails hold (14 endpoints)
-``ond_twiddle``     +713.6 ps          −1.1 ps           0                fails hold (1 endpoint)
-``ond_scratchpad``  not timed          not timed         3,047            fails routing
-==================  =================  ================  ===============  ========================
+The large build's butterfly array and checker are laid out at reduced size: one
+lane (``ond_bfly_lane``) and one lane group of two (``ond_chk_group``). The checker's
+setup, binding, combine and shadow parts are therefore laid out in the small build
+only. The large DMA (53,766 cells after synthesis) and the large scratchpad (47,547)
+are over 40,000 cells and have no lane or group parameter, so they were laid out
+whole.
 
-The butterfly array alone shows how far apart the figures are: its synthesis report
-gives −46.1 ps, the synthesis estimate +12 ps and the routed layout +96.9 ps. The
-synthesis report slacks in the tables above are therefore pessimistic, and the
-failing paths are the ones to fix first rather than a measure of the final clock.
+Measured by ``make pnr PNR_BUILD=<build> PNR_UNIT=<module>`` and, for equivalence,
+``make equiv-unit`` with the same settings. Every row has every net routed and no
+router DRC violation. Slacks are in ps (WC the slow corner, BC the fast one); area
+includes the macros. The RTL is that of the staged stores with the multiplier and
+adder changes of the first timing round, before the checker and ring manager timing
+changes described above.
 
-The hold failures come from the constraints and the repair limit, not from the RTL.
-The 50 ps clock uncertainty applies to hold as well as setup, so at the fast corner
-nearly every direct register-to-register path needs added delay (1,135 of the
-butterfly array's 1,589 register endpoints, 4,726 of the checker's 5,967). Hold
-repair stops at its buffer limit in every unit (1,832 buffers in the butterfly array
-and 6,935 in the checker), and the last few endpoints stay short. A separate hold
-uncertainty, taken from the skew that the clock tree actually reaches, would
-remove most of that work.
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
+build  unit                cells    macros  area µm²   setup WC  setup BC  hold WC  hold BC  equivalence
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
+small  ``ond_host``         18,197       0    2,551.8    +272.6   +1242.4    +61.9    +14.2  proved
+small  ``ond_dma``          35,887       6    6,348.1    +570.4   +1072.6    +49.1     +7.0  proved
+small  ``ond_seq``          28,628       0    4,008.8    +345.1    +941.0    +36.2     +3.3  proved, x free
+small  ``ond_param_gen``    10,218       0    1,487.5    +556.0   +1283.1    +47.3     +8.3  proved
+small  ``ond_scratchpad``   14,703      24    8,398.1    +548.0   +1417.3    +42.7     +6.5  proved
+small  ``ond_twiddle``       5,591       2    7,492.1    +745.3   +1409.3    +42.0     +5.8  proved
+small  ``ond_bfly_array``   10,476       0    1,444.2    +332.5   +1164.2    +37.3     +4.2  proved
+small  ``ond_checker``      38,876       0    5,649.9    +407.8    +962.0    +36.2     +4.6  proved
+large  ``ond_host``         18,430       0    2,575.5    +175.6   +1241.6    +56.5    +14.3  proved
+large  ``ond_dma``          77,384       9   12,563.9    +403.4    +997.0    +49.0     +8.3  proved, x free
+large  ``ond_seq``          44,335       0    6,644.0    +227.8    +906.9    +31.5     +2.8  proved, x free
+large  ``ond_param_gen``    12,161       0    1,787.0    +272.4   +1147.2    +45.7     +8.6  proved
+large  ``ond_scratchpad``   78,337      64   26,757.9    +381.7   +1249.7    +42.0     +6.1  proved
+large  ``ond_twiddle``      11,853       4   15,039.3    +577.0   +1375.5    +41.5     +5.9  proved
+large  ``ond_bfly_lane``    13,954       0    1,929.1    +172.5   +1088.2    +35.8     +4.5  proved
+large  ``ond_chk_group``    47,911       0    6,929.9    +232.6   +1134.0    +36.1     +4.2  proved, x free
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
 
-The scratchpad fails detailed routing at 45% and at 30% utilization, with the
-violations on M4 and M5 at the pins of the register file macros (pins hemmed in by
-obstructions and supply straps). Its macro placement most likely needs wider
-channels than the 2 µm halo gives. The other units (``ond_host``, ``ond_dma``, ``ond_seq``,
-``ond_param_gen``) have not been laid out, and neither the netlists nor the layouts
-have been checked for equivalence. Synthesis does not time hold, so the minimum port
-delays are checked in layout only.
+The large DMA needed a second attempt. At the first try's utilization (30%) it
+failed hold at BC by 2.9 ps, because hold repair reached its buffer limit in full
+rows. It passes at 25% utilization and 0.50 placement density.
+
+"x free" means that the reference holds unknown values (the sequencer reads
+``cmd_q`` and ``chk_list_q`` past their ends) and the check took them as don't care,
+which is a weaker claim than a proof with every unknown matched. Every proof ran
+with ``rst_ni`` low for the first cycle.
+
+Not done: layout of the checker and ring manager after their second timing round,
+and of the DMA and sequencer after the fixes found by the fault tests; layout of the
+whole design; timing simulation with extracted delays.
