@@ -45,6 +45,15 @@ module ond_seq_result
   detector_e                   detector_q;
   logic      [            2:0] index_q;
 
+  // ECC reports are dropped once the job has taken its error. A read whose
+  // request was hit still returns a word two cycles after its detector fires,
+  // and that word comes from a slot or a row the request never named (in
+  // simulation often one never written), so its report would blame the wrong
+  // slot or set and give the record an undefined count.
+  logic                        take_reports;
+
+  assign take_reports = active_i && !recovering_i;
+
   assign corrected_sum = (CountWidth + 1)'(corrected_q) + (CountWidth + 1)'(sp_corrected_q)
       + (CountWidth + 1)'(tw_corrected_q);
 
@@ -77,11 +86,13 @@ module ond_seq_result
         if (commit_partial_i) begin
           partial_q <= 1'b1;
         end
-        if (active_i) begin
+        if (take_reports) begin
           ecc_slots_q <= ecc_slots_q | sp_ecc_slots_i;
           ecc_sets_q  <= ecc_sets_q | tw_ecc_sets_i;
           corrected_q <= corrected_sum[CountWidth] ? '1 : corrected_sum[CountWidth-1:0];
-          cycles_q    <= cycles_q + 32'd1;
+        end
+        if (active_i) begin
+          cycles_q <= cycles_q + 32'd1;
           if (error_event_i) begin
             error_q    <= event_error_i;
             detector_q <= event_detector_i;
