@@ -79,6 +79,20 @@ module ond_seq_pipe
   localparam int unsigned CreditWidth = $clog2(StoreFifoDepth + 1);
   localparam operand_t OperandOne = '{value: coef_t'(1), residue: residue_t'(1), poison: 1'b0};
 
+  // LOAD RESIDUES
+  // The residue is taken from the DMA's checked word ahead of the load
+  // register, so a flip of the register shows as a residue mismatch in the lane.
+  residue_t [NumLanes-1:0] load_residue;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_load_residue
+    ond_residue #(
+        .Width(CoefWidth)
+    ) u_residue (
+        .value_i  (coef_t'(ld_data_i[lane])),
+        .residue_o(load_residue[lane])
+    );
+  end
+
   // ISSUE CYCLE 0
   logic         fire;
   logic         fire_check;
@@ -119,17 +133,20 @@ module ond_seq_pipe
   /* verilator lint_on UNUSEDSIGNAL */
   check_issue_t                check_inv_q;
   coef_t        [NumLanes-1:0] load_value_q;
+  residue_t     [NumLanes-1:0] load_residue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q      <= '0;
-      check_inv_q  <= '1;
-      load_value_q <= '0;
+      issue_q        <= '0;
+      check_inv_q    <= '1;
+      load_value_q   <= '0;
+      load_residue_q <= '0;
     end else begin
       issue_q     <= issue_d;
       check_inv_q <= ~check_d;
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        load_value_q[lane] <= load_fire ? coef_t'(ld_data_i[lane]) : '0;
+        load_value_q[lane]   <= load_fire ? coef_t'(ld_data_i[lane]) : '0;
+        load_residue_q[lane] <= load_fire ? load_residue[lane] : '0;
       end
     end
   end
@@ -162,18 +179,6 @@ module ond_seq_pipe
 
   assign mismatch_o = mismatch_q;
 
-  // LOAD RESIDUES
-  residue_t [NumLanes-1:0] load_residue;
-
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_load_residue
-    ond_residue #(
-        .Width(CoefWidth)
-    ) u_residue (
-        .value_i  (load_value_q[lane]),
-        .residue_o(load_residue[lane])
-    );
-  end
-
   // LANE FIELDS TO ReadLatency
   lane_ctrl_t [NumLanes-1:0] lane_q              [1:ReadLatency];
   lane_ctrl_t [NumLanes-1:0] lane_check_inv_q    [1:ReadLatency];
@@ -201,7 +206,7 @@ module ond_seq_pipe
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
         imm_y_q[1][lane] <= '{
             value: load_value_q[lane],
-            residue: load_residue[lane],
+            residue: load_residue_q[lane],
             poison: 1'b0
         };
       end
