@@ -333,6 +333,7 @@ class ond_tb_env;
   `include "ond_tb_tests_host.svh"
   `include "ond_tb_tests_fault.svh"
   `include "ond_tb_tests_store.svh"
+  `include "ond_tb_tests_escape.svh"
 
   // TEST SELECTION
   task run();
@@ -386,6 +387,7 @@ class ond_tb_env;
       "fault_aw": test_fault_aw();
       "fault_prefetch": test_fault_prefetch();
       "fault_counters": test_fault_counters();
+      "fault_escape": test_fault_escape();
       default: give_up($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
