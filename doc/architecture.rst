@@ -359,3 +359,13 @@ Recovery gives the result only after the DMA has reported the commit over.
 
 The result leaves the sequencer from registers, one cycle after the
 decision.
+
+ECC reports that arrive after a job's first error are not counted in its
+record. A read whose request was hit by a fault can return a word of a slot
+or row that the request never named, and its report would otherwise name a
+slot that is not damaged. A real double error in such a slot is found the
+next time the slot is read.
+
+The residue of a loaded coefficient is computed from the DMA's checked word
+and registered beside the value, ahead of the load register, so that a flip
+of that register shows as a residue mismatch in the lane.
