@@ -40,32 +40,43 @@ select the configuration package.
 ## Features
 
 - Commands LOAD, STORE, NTT, INTT, PMUL, PMAC, ADD, SUB and PARAM on slots,
-  up to seven per job, from four descriptor rings in memory.
+  up to seven per job, from four descriptor rings in memory, with a completion
+  ring, one interrupt, per-ring halt on error, retry on fault and slot masks.
 - Parameter sets generated and checked on chip from p, psi, log2 n and the
   Montgomery constant.
-- SECDED on every scratchpad and table word, residue codes mod 127 on every
-  lane operation, duplicated address generation compared at every point of
-  use, and evaluation at a secret root r = psi^(2t+1) of every operand and
-  result.
-
-The register map, descriptor, command and record formats are in
-`doc/interface.rst`, the microarchitecture in `doc/architecture.rst`, the
-verification plan in `doc/verification.rst` and the design review in
-`doc/design_review.rst`. The C register header is `sw/include/ond_regs.h`.
+- SECDED on every scratchpad, table and staging word, residue codes mod 127 on
+  every lane operation and multiplier operand, duplicated address generation
+  compared at every point of use, duplicated DMA address, packing and bus
+  counts, and evaluation at a secret root r = psi^(2t+1) of every operand,
+  result and stored stream.
+- STOREs staged on chip and written to memory only when the whole job has
+  passed every check, so a detection before the commit leaves memory
+  untouched and the job can be retried.
+- A progress watchdog, so that no single flip hangs the engine, and faults
+  outside a job counted without failing the next one.
 
 ## Running
 
 ```
-make ci        # lint, elab and test: what continuous integration runs
-make lint      # Verilator -Wall and slang on both builds
-make elab      # the design read whole by the synthesis tool's checker
-make test      # unit tests, top-level tests and target measurements
-make mutants   # planted faults against the tests that should catch them
-make synth     # synthesis of both builds at 400 MHz, slow corner
+make ci          # lint, elab, test, formal, coverage and mutants: what continuous integration runs
+make lint        # Verilator -Wall and slang on both builds
+make elab        # the design read whole by the synthesis tool's checker
+make test        # unit and top-level tests, also from a random start state, and the targets
+make formal      # bounded proof of the ring manager and its cover points
+make coverage    # line, branch and cover-point coverage of the tests
+make mutants     # planted faults against the tests that should catch them
+make synth       # synthesis of both builds at 400 MHz, slow corner (release check)
+make pnr-all     # layout of every unit of both builds (release check)
+make equiv       # each synthesized build proved equal to its RTL (release check)
+make equiv-pnr   # each routed unit proved equal to its RTL (release check)
+make gls flips   # a multiply on each synthesized netlist from unknown values,
+                 # and one flip of each kind of check copy in it (release checks)
 ```
 
-The tools behind these targets, their versions and which one runs each step
-are listed in `tools/README.rst`.
+`.ci/run` installs what the checks use and runs `make ci`. The tools behind
+these targets, their versions and which one runs each step are listed in
+`tools/README.rst`. The layout targets need an OpenROAD-flow-scripts
+installation in `FLOW_HOME`.
 
 ## Measured results
 
