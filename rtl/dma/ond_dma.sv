@@ -75,6 +75,7 @@ module ond_dma
     input  logic                            stage_clear_i,
     input  logic                            commit_i,
     output logic                            commit_busy_o,
+    output logic                            commit_started_o,
     output logic                            commit_done_o,
     output xfer_status_e                    commit_status_o,
     output logic                            commit_partial_o,
@@ -371,6 +372,8 @@ module ond_dma
   logic [      WordWidth-1:0] beat_word;
   logic                       beat_double;
   logic                       beat_pop;
+  logic                       write_beat_pop;
+  logic                       check_beat_pop;
   logic                       stage_read_done;
   logic                       stage_pointer_error;
 
@@ -409,6 +412,7 @@ module ond_dma
   );
 
   // COMMIT
+  logic       store_aw_valid;
   logic       commit_stop;
   logic       commit_issue;
   logic       commit_detect;
@@ -439,6 +443,9 @@ module ond_dma
       .pointer_error_i     (stage_pointer_error),
       .read_start_o        (commit_read_start),
       .read_enable_o       (commit_read_enable),
+      .beat_valid_i        (beat_valid),
+      .beat_double_i       (beat_double),
+      .beat_pop_o          (check_beat_pop),
       .burst_start_o       (commit_burst_start),
       .burst_valid_i       (burst_valid),
       .burst_valid_copy_i  (burst_valid_copy),
@@ -455,7 +462,9 @@ module ond_dma
       .store_busy_i        (store_busy),
       .store_active_i      (store_active),
       .store_command_i     (store_command),
+      .store_aw_valid_i    (store_aw_valid),
       .busy_o              (commit_busy),
+      .started_o           (commit_started_o),
       .issue_o             (commit_issue),
       .stop_o              (commit_stop),
       .detect_o            (commit_detect),
@@ -467,6 +476,7 @@ module ond_dma
 
   assign commit_busy_o = commit_busy;
   assign store_active  = store_busy;
+  assign beat_pop      = write_beat_pop || check_beat_pop;
 
   // WRITE SIDE
   logic write_idle;
@@ -514,7 +524,7 @@ module ond_dma
       .beat_valid_i     (beat_valid),
       .beat_word_i      (beat_word),
       .beat_double_i    (beat_double),
-      .beat_pop_o       (beat_pop),
+      .beat_pop_o       (write_beat_pop),
       .store_detect_o   (store_detect),
       .record_detect_o  (record_detect),
       .b_error_o        (b_error),
@@ -523,6 +533,7 @@ module ond_dma
       .strobe_sent_o    (strobe_sent),
       .store_busy_o     (store_busy),
       .store_command_o  (store_command),
+      .store_aw_valid_o (store_aw_valid),
       .count_mismatch_o (write_count_mismatch),
       .progress_o       (write_progress),
       .bus_wait_o       (write_bus_wait),
@@ -677,7 +688,9 @@ module ond_dma
   assign err_dup_o = err_dup_q;
 
   // PROGRESS
-  assign progress_o = read_progress || write_progress || stage_write;
+  // The read-back pass of the commit moves no bus traffic, so its beats count
+  // as progress to keep a full staging area clear of the watchdog.
+  assign progress_o = read_progress || write_progress || stage_write || check_beat_pop;
   assign bus_wait_o = read_bus_wait || write_bus_wait;
 
   assign idle_o = (state_q == XferIdle) && read_idle && write_idle && store_fifo_empty
@@ -693,6 +706,7 @@ module ond_dma
   `OND_ASSERT(CommitAfterStaging, commit_i |-> (state_q == XferIdle))
   `OND_ASSERT(StageClearOutsideCommit, stage_clear_i |-> !commit_busy)
   `OND_ASSERT(OneBurstOwner, !(load_burst_take && store_burst_take))
+  `OND_ASSERT(OneBeatReader, !(write_beat_pop && check_beat_pop))
   `OND_ASSERT_KNOWN(SequencerControlKnown, 1'b1, {xfer_req_ready_o, xfer_done_o, st_credit_o,
                                                   idle_o, err_dup_o, commit_busy_o, commit_done_o,
                                                   progress_o, bus_wait_o, desc_fault_o})

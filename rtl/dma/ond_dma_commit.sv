@@ -23,6 +23,9 @@ module ond_dma_commit
     input  logic                               pointer_error_i,
     output logic                               read_start_o,
     output logic                               read_enable_o,
+    input  logic                               beat_valid_i,
+    input  logic                               beat_double_i,
+    output logic                               beat_pop_o,            // read-back pass
     // burst generator copies
     output logic                               burst_start_o,
     input  logic                               burst_valid_i,
@@ -41,8 +44,10 @@ module ond_dma_commit
     input  logic                               store_busy_i,
     input  logic                               store_active_i,        // a STORE burst is open
     input  logic         [                2:0] store_command_i,
+    input  logic                               store_aw_valid_i,
     // outcome
     output logic                               busy_o,
+    output logic                               started_o,             // first AW issued
     output logic                               issue_o,               // bursts may be taken
     output logic                               stop_o,
     output logic                               detect_o,
@@ -54,6 +59,7 @@ module ond_dma_commit
 
   typedef enum logic [2:0] {
     CommitIdle,
+    CommitCheck,
     CommitNext,
     CommitSetup,
     CommitIssue,
@@ -88,6 +94,8 @@ module ond_dma_commit
   logic          [2:0] index_copy_q;  // inverted
   logic                halt;
   logic                advance;
+  logic                check_double_q;
+  logic                checked;
 
   assign busy = (state_q != CommitIdle) || (state_copy != CommitIdle);
   assign list_end = ({1'b0, index_q} >= (EntryIndexWidth + 1)'(entries_i))
@@ -104,7 +112,7 @@ module ond_dma_commit
   assign detect = busy
       && (store_detect_i || count_mismatch_i || pointer_error_i || entry_disagree || state_error
           || index_error || burst_disagree
-          || ((state_q == CommitNext) && (index_q == '0) && staged_bad_i)
+          || ((state_q == CommitNext) && (index_q == '0) && staged_bad_i) || check_double_q
           || ((state_q == CommitDrain) && drained && !stopped_q && !read_done_i));
 
   // FIRST EVENT
@@ -139,9 +147,11 @@ module ond_dma_commit
   // stepped from their own values. A disagreement is a detection, and both
   // then go to the drain state so that the commit still ends.
   function automatic commit_state_e walk_next(commit_state_e state, logic start, logic stop,
-                                              logic at_end, logic pending, logic quiet);
+                                              logic read_back, logic at_end, logic pending,
+                                              logic quiet);
     unique case (state)
-      CommitIdle:  return start ? CommitNext : CommitIdle;
+      CommitIdle:  return start ? CommitCheck : CommitIdle;
+      CommitCheck: return stop ? CommitDrain : (read_back ? CommitNext : CommitCheck);
       CommitNext:  return (stop || at_end) ? CommitDrain : CommitSetup;
       CommitSetup: return stop ? CommitDrain : CommitIssue;
       CommitIssue: return stop ? CommitDrain : (pending ? CommitIssue : CommitNext);
@@ -157,7 +167,7 @@ module ond_dma_commit
   assign index_error = (index_q != ~index_copy_q);
 
   always_comb begin
-    state_d       = walk_next(state_q, commit_i, halt, list_end, burst_pending_i, drained);
+    state_d       = walk_next(state_q, commit_i, halt, checked, list_end, burst_pending_i, drained);
     index_d       = index_q;
     done_d        = (state_q == CommitDrain) && (state_copy == CommitDrain) && drained;
     burst_start_o = (state_q == CommitNext) && !halt && !list_end && !state_error;
@@ -177,7 +187,7 @@ module ond_dma_commit
       index_copy_q <= '1;
     end else begin
       state_copy_q <= commit_state_e'(~(state_error ? CommitDrain : walk_next(
-          state_copy, commit_i, halt, list_end, burst_pending_i, drained
+          state_copy, commit_i, halt, checked, list_end, burst_pending_i, drained
       )));
       if ((state_copy == CommitIdle) && commit_i) begin
         index_copy_q <= '1;
@@ -221,6 +231,36 @@ module ond_dma_commit
     end
   end
 
+  // READ-BACK CHECK
+  // Before the first AW every staged beat is read once and decoded, one beat
+  // a cycle, and the reads then start again from the first beat for the
+  // bursts. The double error flag is registered before it stops the commit
+  // to keep the decoder off the stop path, so the pass ends one cycle after
+  // its last beat.
+  assign beat_pop_o = (state_q == CommitCheck) && !stopped_q && beat_valid_i;
+  assign checked = (state_q == CommitCheck) && read_done_i && !check_double_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_double_q <= 1'b0;
+    end else begin
+      check_double_q <= beat_pop_o && beat_double_i;
+    end
+  end
+
+  // COMMIT START
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (commit_i && !busy) begin
+      started_q <= 1'b0;
+    end else if (busy && store_aw_valid_i) begin
+      started_q <= 1'b1;
+    end
+  end
+
   // OUTCOME
   logic               done_q;
   xfer_status_e       done_status_q;
@@ -245,9 +285,10 @@ module ond_dma_commit
   end
 
   assign entry_index_o = index_q;
-  assign read_start_o  = commit_i && !busy;
+  assign read_start_o  = (commit_i && !busy) || (checked && !halt);
   assign read_enable_o = busy && !stopped_q;
   assign busy_o        = busy;
+  assign started_o     = busy && (started_q || store_aw_valid_i);
   assign issue_o       = (state_q == CommitIssue) && !stopped_q;
   assign stop_o        = stopped_q;
   assign detect_o      = (detect && !stopped_q) || unexplained;
@@ -260,5 +301,7 @@ module ond_dma_commit
   `OND_ASSERT(CommitOnlyWhenIdle, commit_i |-> !busy)
   `OND_ASSERT(CommitDoneAfterBusy, done_o |-> $past(busy))
   `OND_ASSERT(CommitNoStartWhenStopped, burst_start_o |-> !stopped_q)
+  `OND_ASSERT(CommitNoAwBeforeCheck,
+              store_aw_valid_i |-> !(state_q inside {CommitIdle, CommitCheck}))
 
 endmodule

@@ -363,6 +363,19 @@ module ond_dma_read
   logic                     desc_filling;
   logic                     desc_fill_copy_q;
   logic                     desc_open_copy_q;
+  logic                     desc_owed;
+  logic                     desc_open_mismatch;
+  logic                     desc_resync;
+  logic                     desc_flag_fault_q;
+
+  // A disagreement of the open flag copies is reported on desc_fault_o and
+  // never starts a count restart, which would fail the running job. The ring
+  // manager charges it to the descriptor in flight or counts it as idle.
+  // Both copies are then set again from whether a descriptor burst is owed.
+  assign desc_owed = (ar_valid_q && (ar_kind_q == BurstDesc)) || (queue_count != load_bursts_q);
+  assign desc_open_mismatch = (desc_open_q == desc_open_copy_q);
+  assign desc_resync = desc_open_mismatch && !desc_take && !(desc_beat && desc_last)
+      && !flush_clear_i;
 
   // At a count restart a fetch is only made up when both copies of its flag
   // agree that it is open. A flag set by a flip alone is simply cleared.
@@ -383,6 +396,8 @@ module ond_dma_read
         desc_open_q <= 1'b1;
       end else if ((desc_beat && desc_last) || (flush_clear_i && !desc_fill_start)) begin
         desc_open_q <= 1'b0;
+      end else if (desc_resync) begin
+        desc_open_q <= desc_owed;
       end
       if (desc_fill_start) begin
         desc_fill_q <= 1'b1;
@@ -397,7 +412,7 @@ module ond_dma_read
       if (desc_take) begin
         desc_fault_q <= 1'b0;
       end else if ((ar_fire && ar_mismatch && (ar_kind_q == BurstDesc))
-                   || (flush_i && desc_open_q)) begin
+                   || (flush_i && desc_open_q) || desc_open_mismatch) begin
         desc_fault_q <= 1'b1;
       end
     end
@@ -414,8 +429,12 @@ module ond_dma_read
     end else begin
       ar_valid_copy_q <= flush_clear_i
           || !(desc_take || burst_take_o || (!ar_valid_copy_q && !ar_fire));
-      desc_open_copy_q <= !(desc_take || (!desc_open_copy_q && !(desc_beat && desc_last)
-                                          && !(flush_clear_i && !desc_fill_start)));
+      if (desc_resync) begin
+        desc_open_copy_q <= !desc_owed;
+      end else begin
+        desc_open_copy_q <= !(desc_take || (!desc_open_copy_q && !(desc_beat && desc_last)
+                                            && !(flush_clear_i && !desc_fill_start)));
+      end
       desc_fill_copy_q <= !(desc_fill_start
                             || (!desc_fill_copy_q && !(desc_beat && desc_last) && !flush_clear_i));
     end
@@ -423,18 +442,21 @@ module ond_dma_read
 
   assign count_mismatch_o = queue_error || load_fifo_error
       || (load_bursts_q != ~load_bursts_copy_q) || (ar_valid_q == ar_valid_copy_q)
-      || (desc_open_q == desc_open_copy_q) || (desc_fill_q == desc_fill_copy_q);
+      || (desc_fill_q == desc_fill_copy_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_rsp_valid_q <= 1'b0;
-      desc_rsp_data_q  <= '0;
-      desc_rsp_last_q  <= 1'b0;
-      desc_rsp_resp_q  <= AxiRespOkay;
-      desc_rsp_fault_q <= 1'b0;
+      desc_rsp_valid_q  <= 1'b0;
+      desc_rsp_data_q   <= '0;
+      desc_rsp_last_q   <= 1'b0;
+      desc_rsp_resp_q   <= AxiRespOkay;
+      desc_rsp_fault_q  <= 1'b0;
+      desc_flag_fault_q <= 1'b0;
     end else begin
+      desc_flag_fault_q <= desc_open_mismatch;
       desc_rsp_valid_q <= desc_beat;
-      desc_rsp_fault_q <= desc_beat && desc_last && (desc_fault_q || desc_filling || flush_i);
+      desc_rsp_fault_q <= desc_beat && desc_last
+          && (desc_fault_q || desc_filling || flush_i || desc_open_mismatch);
       if (desc_beat) begin
         desc_rsp_data_q <= desc_filling ? '0 : m_axi_rdata_i;
         desc_rsp_last_q <= desc_last;
@@ -447,7 +469,7 @@ module ond_dma_read
   assign desc_rsp_data_o  = desc_rsp_data_q;
   assign desc_rsp_last_o  = desc_rsp_last_q;
   assign desc_rsp_resp_o  = desc_rsp_resp_q;
-  assign desc_fault_o     = desc_rsp_fault_q;
+  assign desc_fault_o     = desc_rsp_fault_q || desc_flag_fault_q;
 
   assign progress_o       = ar_fire || r_fire;
   assign bus_wait_o       = (ar_valid_q && !m_axi_arready_i) || !queue_empty;

@@ -163,12 +163,35 @@ module ond_dma_stage
       || (pack_last != pack_last_copy) || (pack_fill != pack_fill_copy)
       || (pack_beats != pack_beats_copy);
 
+  // STAGED LIST COUNT (two copies, the second inverted)
+  // The copies are compared in every cycle, so a flip is reported while the
+  // job still runs and is retried, long before the commit reads the list.
+  logic [EntryIndexWidth-1:0] entries_q;
+  logic [EntryIndexWidth-1:0] entries_copy_q;
+  logic                       entries_mismatch;
+  logic                       entries_mismatch_q;
+
+  assign entries_mismatch = (entries_q != ~entries_copy_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_mismatch_q <= 1'b0;
+    end else begin
+      entries_mismatch_q <= entries_mismatch;
+    end
+  end
+
   // STAGING WRITE
   // Each packed beat is registered before it is encoded and written, to keep
-  // the pack logic and the encoder out of one cycle. The write pointer is
+  // the pack logic and the encoder out of one cycle. The beat of the second
+  // pack is registered as well and both are compared at the write, so a flip
+  // of either register never reaches staging unseen. The write pointer is
   // kept in two copies, the second inverted.
   logic        [AxiDataWidth-1:0] write_data_q;
   logic        [AxiStrbWidth-1:0] write_strb_q;
+  logic        [AxiDataWidth-1:0] write_data_copy_q;  // inverted
+  logic        [AxiStrbWidth-1:0] write_strb_copy_q;  // inverted
+  logic                           write_mismatch;
   stage_addr_t                    write_ptr_q;
   stage_addr_t                    write_ptr_copy_q;
   logic                           write_full;
@@ -183,23 +206,30 @@ module ond_dma_stage
   assign write_full = (write_ptr_q >= stage_addr_t'(StagingBeats));
   assign write_ptr_mismatch = (write_ptr_q != ~write_ptr_copy_q);
   assign write_o = write_valid_q && !write_full;
+  assign write_mismatch = write_valid_q
+      && ((write_data_q != ~write_data_copy_q) || (write_strb_q != ~write_strb_copy_q));
   // A STORE must have written exactly the beats that both pack copies
   // counted, and nothing may be written outside a STORE.
   assign count_bad = running_i && complete_o
       && ((beats_written_q != pack_beats) || (beats_written_q != pack_beats_copy));
   assign beat_bad = (beat_emit && (pack_mismatch || pack_poison || pack_poison_copy))
-      || (write_valid_q && (write_full || write_ptr_mismatch || !running_i)) || count_bad;
+      || (write_valid_q && (write_full || write_ptr_mismatch || !running_i)) || count_bad
+      || write_mismatch;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_valid_q <= 1'b0;
-      write_data_q  <= '0;
-      write_strb_q  <= '0;
+      write_valid_q     <= 1'b0;
+      write_data_q      <= '0;
+      write_strb_q      <= '0;
+      write_data_copy_q <= '1;
+      write_strb_copy_q <= '1;
     end else begin
       write_valid_q <= beat_emit;
       if (beat_emit) begin
-        write_data_q <= pack_data;
-        write_strb_q <= pack_strb;
+        write_data_q      <= pack_data;
+        write_strb_q      <= pack_strb;
+        write_data_copy_q <= ~pack_data_copy;
+        write_strb_copy_q <= ~pack_strb_copy;
       end
     end
   end
@@ -245,9 +275,10 @@ module ond_dma_stage
     end
   end
 
-  assign store_bad_o  = store_bad_q || count_bad;
-  assign staged_bad_o = staged_bad_q || write_ptr_mismatch;
-  assign dup_error_o  = beat_emit && pack_mismatch;
+  assign store_bad_o = store_bad_q || count_bad;
+  assign staged_bad_o = staged_bad_q || write_ptr_mismatch || entries_mismatch;
+  assign dup_error_o  = (beat_emit && pack_mismatch) || write_mismatch
+      || (entries_mismatch && !entries_mismatch_q);
 
   // STAGING RAM
   stage_addr_t                 read_ptr_q;
@@ -270,13 +301,11 @@ module ond_dma_stage
   );
 
   // STAGED LIST (two copies, the second inverted)
-  logic      [EntryIndexWidth-1:0] entries_q;
-  logic      [EntryIndexWidth-1:0] entries_copy_q;
   // One more entry than MaxCommands, never written, so that every index
   // reads a reset value.
-  xfer_req_t [      MaxCommands:0] list_q;
-  xfer_req_t [      MaxCommands:0] list_copy_q;
-  logic                            list_add;
+  xfer_req_t [MaxCommands:0] list_q;
+  xfer_req_t [MaxCommands:0] list_copy_q;
+  logic                      list_add;
 
   assign list_add = start_i && (req_i.kind == XferStore)
       && (entries_q < EntryIndexWidth'(MaxCommands));

@@ -62,6 +62,7 @@ module ond_dma_write
     output logic                       strobe_sent_o,
     output logic                       store_busy_o,
     output logic    [             2:0] store_command_o,    // STORE of the burst in progress
+    output logic                       store_aw_valid_o,
     output logic                       count_mismatch_o,
     output logic                       progress_o,
     output logic                       bus_wait_o,
@@ -304,6 +305,9 @@ module ond_dma_write
   write_kind_e                               w_kind_q;
   logic        [                        7:0] w_beat_q;
   logic        [                        7:0] w_beat_copy_q;  // inverted
+  logic        [                        7:0] w_beat_third_q;
+  logic        [                        7:0] w_beat;
+  logic                                      w_beat_mismatch;
   logic                                      w_load;
   logic                                      w_head_record;
   logic                                      w_suppress;
@@ -324,7 +328,13 @@ module ond_dma_write
       || (!w_head_record && (stop_i || store_detect));
   assign w_load = (!w_valid_q || m_axi_wready_i) && !write_queue_empty
       && (w_head_record || w_suppress || beat_valid_i);
-  assign w_last = (w_beat_q == write_queue_head.len);
+  // WLAST comes from a bitwise vote of three beat counts against the length
+  // queued with the accepted AW, so a flip of any one count still ends
+  // every burst on its AWLEN + 1st beat.
+  assign w_beat = (w_beat_q & ~w_beat_copy_q) | (w_beat_q & w_beat_third_q)
+      | (~w_beat_copy_q & w_beat_third_q);
+  assign w_beat_mismatch = (w_beat_q != ~w_beat_copy_q) || (w_beat_q != w_beat_third_q);
+  assign w_last = (w_beat == write_queue_head.len);
   assign write_queue_pop = w_load && w_last;
   assign beat_pop_o = w_load && !w_head_record && !w_suppress;
   assign w_double = beat_pop_o && beat_double_i;
@@ -333,7 +343,7 @@ module ond_dma_write
     w_data_d = '0;
     w_strb_d = '0;
     if (w_head_record) begin
-      w_data_d = AxiDataWidth'(rec_data_q >> (32'(w_beat_q) * AxiDataWidth));
+      w_data_d = AxiDataWidth'(rec_data_q >> (32'(w_beat) * AxiDataWidth));
       if (!w_suppress) begin
         w_strb_d = '1;
       end
@@ -354,31 +364,34 @@ module ond_dma_write
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q     <= 1'b0;
-      w_data_q      <= '0;
-      w_strb_q      <= '0;
-      w_last_q      <= 1'b0;
-      w_check_q     <= '0;
-      w_kind_q      <= BurstRecord;
-      w_beat_q      <= '0;
-      w_beat_copy_q <= '1;
+      w_valid_q      <= 1'b0;
+      w_data_q       <= '0;
+      w_strb_q       <= '0;
+      w_last_q       <= 1'b0;
+      w_check_q      <= '0;
+      w_kind_q       <= BurstRecord;
+      w_beat_q       <= '0;
+      w_beat_copy_q  <= '1;
+      w_beat_third_q <= '0;
     end else begin
       if (w_load) begin
-        w_valid_q     <= 1'b1;
-        w_data_q      <= w_data_d;
-        w_strb_q      <= w_strb_d;
-        w_last_q      <= w_last;
-        w_check_q     <= w_code_d[WireCodeWidth-1:WireWidth];
-        w_kind_q      <= write_queue_head.kind;
-        w_beat_q      <= w_last ? '0 : w_beat_q + 8'd1;
-        w_beat_copy_q <= ~((~w_beat_copy_q == write_queue_head.len) ? '0 : ~w_beat_copy_q + 8'd1);
+        w_valid_q      <= 1'b1;
+        w_data_q       <= w_data_d;
+        w_strb_q       <= w_strb_d;
+        w_last_q       <= w_last;
+        w_check_q      <= w_code_d[WireCodeWidth-1:WireWidth];
+        w_kind_q       <= write_queue_head.kind;
+        w_beat_q       <= w_last ? '0 : w_beat + 8'd1;
+        w_beat_copy_q  <= ~(w_last ? '0 : w_beat + 8'd1);
+        w_beat_third_q <= w_last ? '0 : w_beat + 8'd1;
       end else if (m_axi_wready_i) begin
         w_valid_q <= 1'b0;
       end
       if (flush_clear_i) begin
-        w_valid_q     <= 1'b0;
-        w_beat_q      <= '0;
-        w_beat_copy_q <= '1;
+        w_valid_q      <= 1'b0;
+        w_beat_q       <= '0;
+        w_beat_copy_q  <= '1;
+        w_beat_third_q <= '0;
       end
     end
   end
@@ -524,12 +537,13 @@ module ond_dma_write
   assign strobe_sent_o = w_fire && (w_kind_q == BurstStore) && (m_axi_wstrb_o != '0);
   assign store_busy_o = ((aw_loaded_q || aw_valid_q) && (aw_kind_q == BurstStore))
       || (store_bursts_q != '0);
+  assign store_aw_valid_o = aw_valid_q && (aw_kind_q == BurstStore);
   assign store_command_o = (!write_queue_empty && !w_head_record) ? write_queue_head.command
                                                                  : aw_command_q;
 
   assign count_mismatch_o = flag_mismatch || queue_parity_error || write_queue_error
       || response_queue_error || (store_bursts_q != ~store_bursts_copy_q)
-      || (w_beat_q != ~w_beat_copy_q);
+      || w_beat_mismatch;
 
   assign progress_o = aw_fire || w_fire || b_fire;
   assign bus_wait_o = (aw_valid_q && !m_axi_awready_i) || (w_valid_q && !m_axi_wready_i)
@@ -543,8 +557,8 @@ module ond_dma_write
               ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))))
   `OND_ASSERT(AwValidAfterCheck, $rose(aw_valid_q) |-> $past(aw_loaded_q && !aw_mismatch))
   `OND_ASSERT(WBeatHasBurst, w_load |-> !write_queue_empty)
-  `OND_ASSERT(WLastEndsBurst, w_load |-> (w_last == (w_beat_q == write_queue_head.len)))
-  `OND_ASSERT(WBeatWithinBurst, !write_queue_empty |-> (w_beat_q <= write_queue_head.len))
+  `OND_ASSERT(WLastEndsBurst, w_load |-> (w_last == (w_beat == write_queue_head.len)))
+  `OND_ASSERT(WBeatWithinBurst, !write_queue_empty |-> (w_beat <= write_queue_head.len))
   `OND_ASSERT(BIdZero, m_axi_bvalid_i |-> (m_axi_bid_i == '0))
   `OND_ASSERT(BResponseExpected, (m_axi_bvalid_i && !flush_i) |-> !response_queue_empty)
   `OND_ASSERT(StoreBurstsTracked, store_bursts_q <= response_queue_count)

@@ -92,6 +92,7 @@ module tb_dma;
   logic                            stage_clear;
   logic                            commit;
   logic                            commit_busy;
+  logic                            commit_started;
   logic                            commit_done;
   xfer_status_e                    commit_status;
   logic                            commit_partial;
@@ -168,6 +169,7 @@ module tb_dma;
       .stage_clear_i   (stage_clear),
       .commit_i        (commit),
       .commit_busy_o   (commit_busy),
+      .commit_started_o(commit_started),
       .commit_done_o   (commit_done),
       .commit_status_o (commit_status),
       .commit_partial_o(commit_partial),
@@ -580,6 +582,9 @@ module tb_dma;
   raw_t                               load_seen          [$];
   int unsigned                        err_dup_count;
   int unsigned                        beats_emitted;
+  int unsigned                        desc_fault_count;
+  bit                                 started_seen;
+  logic                               started_prev;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -597,6 +602,16 @@ module tb_dma;
       if (err_dup) begin
         err_dup_count++;
       end
+      if (desc_fault) begin
+        desc_fault_count++;
+      end
+      if (commit_started) begin
+        started_seen = 1'b1;
+      end
+      if (commit_started && !started_prev) begin
+        check(awvalid, "commit counts as started with its first AW");
+      end
+      started_prev <= commit_started;
       if (u_dma.u_stage.beat_emit) begin
         beats_emitted++;
       end
@@ -867,6 +882,7 @@ module tb_dma;
 
   task automatic run_commit(output xfer_status_e status, output logic partial,
                             output logic [2:0] command);
+    started_seen = 1'b0;
     commit <= 1'b1;
     @(posedge clk);
     commit <= 1'b0;
@@ -961,6 +977,7 @@ module tb_dma;
     wait_idle();
     check(status == XferOk, $sformatf("%s: commit %s", name, status.name()));
     check(!partial, {name, ": not partial"});
+    check(started_seen, {name, ": commit started"});
     check_commit_bus(name);
     check_memory(MemoryAll, name);
   endtask
@@ -1241,6 +1258,213 @@ module tb_dma;
     check_memory(MemoryNone, "refused commit");
   endtask
 
+  // FLIPS OF STAGING STATE
+  // A flip of the registered beat ahead of the staging encoder fails the STORE
+  task automatic stage_register_flip_case();
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    int unsigned        dup_before;
+    int unsigned        aw_before;
+    int unsigned        beats_before;
+    staged_store_t      store;
+    new_job();
+    set_traffic(100, 4);
+    dup_before    = err_dup_count;
+    aw_before     = aw_count;
+    store.address = random_address(1'b0);
+    store.width   = 12 + random_below(21);
+    store.count   = 256;
+    store.command = 1;
+    store.coefs   = random_coefs(256, store_limit(store.width));
+    job_stores.push_back(store);
+    start_transfer(XferStore, store.address, store.width, 256, 0, 1);
+    beats_before = beats_emitted;
+    fork
+      stream_store(store.coefs, '1, 20);
+      begin
+        int unsigned target;
+        target = 2 + random_below(20);
+        @(negedge clk);
+        while (beats_emitted - beats_before < target || !u_dma.u_stage.write_valid_q) begin
+          @(negedge clk);
+        end
+        flip_data = u_dma.u_stage.write_data_q;
+        flip_data[random_below(AxiDataWidth)] ^= 1'b1;
+        force u_dma.u_stage.write_data_q = flip_data;
+        #1;
+        release u_dma.u_stage.write_data_q;
+      end
+    join
+    wait_done(status);
+    check(status == XferMismatch, $sformatf("staging register flip: status %s", status.name()));
+    check(err_dup_count > dup_before, "staging register flip: duplicate detector");
+    job_snapshot();
+    run_commit(status, partial, command);
+    wait_idle();
+    check(status == XferMismatch && !partial, "staging register flip: commit refused");
+    check(aw_count == aw_before, "staging register flip: nothing written");
+    check_memory(MemoryNone, "staging register flip");
+  endtask
+
+  // A flip of either staged-list count is seen at once, before any commit
+  task automatic entries_flip_case(bit copy);
+    xfer_status_e                         status;
+    logic                                 partial;
+    logic         [                  2:0] command;
+    int unsigned                          dup_before;
+    int unsigned                          aw_before;
+    logic         [$clog2(MaxCommands+1)-1:0] flip_entries;
+    new_job();
+    set_traffic(100, 4);
+    aw_before = aw_count;
+    stage_store(random_address(1'b0), 16, 256, 2, '1, status);
+    check(status == XferOk, "staged-list flip: STORE staged");
+    job_snapshot();
+    repeat (3) @(posedge clk);
+    dup_before = err_dup_count;
+    @(negedge clk);
+    if (copy) begin
+      flip_entries = u_dma.u_stage.entries_copy_q;
+      flip_entries[random_below($bits(flip_entries))] ^= 1'b1;
+      force u_dma.u_stage.entries_copy_q = flip_entries;
+      #1;
+      release u_dma.u_stage.entries_copy_q;
+    end else begin
+      flip_entries = u_dma.u_stage.entries_q;
+      flip_entries[random_below($bits(flip_entries))] ^= 1'b1;
+      force u_dma.u_stage.entries_q = flip_entries;
+      #1;
+      release u_dma.u_stage.entries_q;
+    end
+    repeat (3) @(posedge clk);
+    check(err_dup_count == dup_before + 1, $sformatf(
+          "staged-list flip %0d: one detection before the commit, %0d seen", copy,
+          err_dup_count - dup_before));
+    run_commit(status, partial, command);
+    wait_idle();
+    check(status == XferMismatch && !partial, $sformatf(
+          "staged-list flip %0d: commit refused, %s", copy, status.name()));
+    check(aw_count == aw_before, "staged-list flip: nothing written");
+    check_memory(MemoryNone, "staged-list flip");
+  endtask
+
+  // A flip of a W beat count mid-burst: every burst still gets AWLEN + 1
+  // beats with WLAST on the last, and the DMA becomes idle
+  task automatic beat_count_flip_case(int unsigned which);
+    xfer_status_e       status;
+    logic               partial;
+    logic         [2:0] command;
+    int unsigned        dup_before;
+    logic         [7:0] flip_beat;
+    new_job();
+    watch_reset();
+    set_traffic(80, 6);
+    stage_store(random_address(1'b0), 20, MaxN, 6, '1, status);
+    job_snapshot();
+    dup_before = err_dup_count;
+    fork
+      run_commit(status, partial, command);
+      begin
+        while (w_strobed_beats < 3) begin
+          @(posedge clk);
+        end
+        @(negedge clk);
+        while (!(wvalid && u_dma.u_write.w_beat_q > 1 && u_dma.u_write.w_beat_q < 12)) begin
+          @(negedge clk);
+        end
+        unique case (which)
+          0: begin
+            flip_beat = u_dma.u_write.w_beat_q;
+            flip_beat[random_below(8)] ^= 1'b1;
+            force u_dma.u_write.w_beat_q = flip_beat;
+            #1;
+            release u_dma.u_write.w_beat_q;
+          end
+          1: begin
+            flip_beat = u_dma.u_write.w_beat_copy_q;
+            flip_beat[random_below(8)] ^= 1'b1;
+            force u_dma.u_write.w_beat_copy_q = flip_beat;
+            #1;
+            release u_dma.u_write.w_beat_copy_q;
+          end
+          default: begin
+            flip_beat = u_dma.u_write.w_beat_third_q;
+            flip_beat[random_below(8)] ^= 1'b1;
+            force u_dma.u_write.w_beat_third_q = flip_beat;
+            #1;
+            release u_dma.u_write.w_beat_third_q;
+          end
+        endcase
+      end
+    join
+    wait_idle();
+    check(status == XferMismatch, $sformatf("beat count flip %0d: status %s", which,
+                                            status.name()));
+    check(err_dup_count > dup_before, $sformatf("beat count flip %0d: duplicate detector", which));
+    check(partial == (w_strobed_beats != 0), $sformatf("beat count flip %0d: partial", which));
+    check_commit_bus($sformatf("beat count flip %0d", which));
+    check_memory(MemoryOldOrNew, $sformatf("beat count flip %0d", which));
+  endtask
+
+  // A flip of the descriptor-open flag copies goes to the ring manager, and
+  // no count restart follows
+  task automatic desc_open_flip_case(bit during_fetch);
+    longint unsigned address;
+    int unsigned     dup_before;
+    int unsigned     faults_before;
+    int unsigned     beats;
+    bit              flushed;
+    bit              flipped;
+    logic            flip_flag;
+    address       = random_address(1'b0) & ~longint'(DescriptorBytes - 1);
+    flipped       = 1'b0;
+    dup_before    = err_dup_count;
+    faults_before = desc_fault_count;
+    flushed       = 1'b0;
+    set_traffic(100, 6);
+    if (!during_fetch) begin
+      @(negedge clk);
+      force u_dma.u_read.desc_open_q = 1'b1;
+      #1;
+      release u_dma.u_read.desc_open_q;
+      repeat (4) @(posedge clk);
+      check(desc_fault_count == faults_before + 1, "idle descriptor flag flip: counted once");
+      desc_case(RespOkay, "descriptor after an idle flag flip");
+    end else begin
+      desc_req_addr  <= address;
+      desc_req_valid <= 1'b1;
+      @(posedge clk);
+      while (!desc_req_ready) begin
+        @(posedge clk);
+      end
+      desc_req_valid <= 1'b0;
+      beats = 0;
+      while (beats < DescriptorBytes / BeatBytes) begin
+        @(negedge clk);
+        if (beats == 1 && !flipped) begin
+          flip_flag = ~u_dma.u_read.desc_open_copy_q;
+          force u_dma.u_read.desc_open_copy_q = flip_flag;
+          #1;
+          release u_dma.u_read.desc_open_copy_q;
+          flipped = 1'b1;
+        end
+        @(posedge clk);
+        if (u_dma.flush_q) begin
+          flushed = 1'b1;
+        end
+        if (desc_rsp_valid) begin
+          beats++;
+        end
+      end
+      wait_idle();
+      check(desc_fault_count > faults_before, "descriptor flag flip: descriptor fault");
+      desc_case(RespOkay, "descriptor after a flag flip");
+    end
+    check(!flushed && !u_dma.flush_q, "descriptor flag flip: no count restart");
+    check(err_dup_count == dup_before, "descriptor flag flip: duplicate detector quiet");
+  endtask
+
   // FLIPS DURING THE COMMIT
   typedef enum int {
     FlipAwLoaded,       // address register before AWVALID rises
@@ -1385,6 +1609,9 @@ module tb_dma;
     check_memory(expect_ok ? MemoryAll : MemoryOldOrNew, $sformatf("commit flip %s", which.name()));
     if (which == FlipStagingDouble) begin
       longint unsigned first_beat;
+      check(aw_count == aw_start, "staging double error: no AW before the read-back ends");
+      check(!started_seen, "staging double error: commit never started");
+      check(!partial, "staging double error: not partial");
       first_beat = job_stores[0].address / BeatBytes + flip_beat;
       for (
           longint unsigned byte_addr = first_beat * BeatBytes;
@@ -2023,7 +2250,8 @@ module tb_dma;
     run_commit(status, partial, command);
     elapsed = cycle - started;
     check(status == XferOk && !partial, "full-rate commit");
-    check(elapsed <= beats + 40, $sformatf(
+    // The read-back pass reads each beat once, one beat a cycle, ahead of the bursts
+    check(elapsed <= 2 * beats + 40, $sformatf(
           "full-rate commit took %0d cycles for %0d beats", elapsed, beats));
     $display("commit of %0d beats: %0d cycles", beats, elapsed);
     wait_idle();
@@ -2128,7 +2356,7 @@ module tb_dma;
     passed             = 0;
     failed             = 0;
     credits            = StoreFifoDepth;
-    rst_n              = 1'b0;
+    rst_n              = 1'b1;
     abort              = 1'b0;
     abort_watch        = 1'b0;
     error_watch        = 1'b0;
@@ -2153,6 +2381,7 @@ module tb_dma;
     commit             = 1'b0;
     load_ready_percent = 100;
     set_traffic(100, 4);
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     check_reset_outputs();
     rst_n <= 1'b1;
@@ -2229,6 +2458,18 @@ module tb_dma;
     commit_flip_case(FlipStagingSingle);
     $display("cycle %0d: commit_flip_case(FlipResponseCount)", cycle);
     commit_flip_case(FlipResponseCount);
+    $display("cycle %0d: beat_count_flip_case()", cycle);
+    for (int unsigned which = 0; which < 3; which++) begin
+      beat_count_flip_case(which);
+    end
+    $display("cycle %0d: stage_register_flip_case()", cycle);
+    stage_register_flip_case();
+    $display("cycle %0d: entries_flip_case()", cycle);
+    entries_flip_case(1'b0);
+    entries_flip_case(1'b1);
+    $display("cycle %0d: desc_open_flip_case()", cycle);
+    desc_open_flip_case(1'b1);
+    desc_open_flip_case(1'b0);
     $display("cycle %0d: read_count_flip_case()", cycle);
     read_count_flip_case();
     $display("cycle %0d: desc_fault_case()", cycle);
