@@ -27,6 +27,7 @@ module ond_seq_ctrl
     output logic                           stage_clear_o,
     output logic                           commit_o,
     input  logic                           commit_busy_i,
+    input  logic                           commit_started_i,     // first AW of the commit issued
     input  logic                           commit_done_i,
     input  xfer_status_e                   commit_status_i,
     input  logic                           commit_partial_i,
@@ -538,7 +539,7 @@ module ond_seq_ctrl
         if (xfer_fire && is_store) begin
           staged_q <= 1'b1;
         end
-        if (commit_o) begin
+        if (commit_started_i) begin
           committed_q <= 1'b1;
         end
       end

@@ -253,6 +253,7 @@ module ond_top
   logic                            dma_stage_clear;
   logic                            dma_commit;
   logic                            dma_commit_busy;
+  logic                            dma_commit_started;
   logic                            dma_commit_done;
   xfer_status_e                    dma_commit_status;
   logic                            dma_commit_partial;
@@ -325,6 +326,7 @@ module ond_top
       .stage_clear_i   (dma_stage_clear),
       .commit_i        (dma_commit),
       .commit_busy_o   (dma_commit_busy),
+      .commit_started_o(dma_commit_started),
       .commit_done_o   (dma_commit_done),
       .commit_status_o (dma_commit_status),
       .commit_partial_o(dma_commit_partial),
@@ -372,6 +374,7 @@ module ond_top
       .stage_clear_o       (dma_stage_clear),
       .commit_o            (dma_commit),
       .commit_busy_i       (dma_commit_busy),
+      .commit_started_i    (dma_commit_started),
       .commit_done_i       (dma_commit_done),
       .commit_status_i     (dma_commit_status),
       .commit_partial_i    (dma_commit_partial),
