@@ -156,14 +156,22 @@ are compared with their copies at the handshake.
 A STORE does not write memory. Its groups leave the store queue with their
 residues checked, are packed in two copies compared beat by beat, and each
 beat is written with its strobes and SECDED check bits into the staging RAM,
-one beat a cycle. Staging holds StagingBeats words behind ond_ram_1r1w
-(fakeregfile_128x64 macros in both builds). The DMA keeps a list of the
-job's staged STOREs (address, width, count, command) in two copies. A STORE
-is done once its last beat is in staging. It reports XferMismatch after a
-residue error, poison, a pack copy mismatch or a beat that would not fit in
-staging, and a commit of such a job sends nothing.
+one beat a cycle. Each packed beat is registered before its encoder, and the
+beat of the second copy is registered beside it. The two registers are
+compared at the staging write. Staging holds StagingBeats words behind
+ond_ram_1r1w (fakeregfile_128x64 macros in both builds). The DMA keeps a
+list of the job's staged STOREs (address, width, count, command) in two
+copies. The two counts of the list are compared in every cycle, so a flip is
+reported while the job runs and the job can be retried. A STORE is done once
+its last beat is in staging. It reports XferMismatch after a residue error,
+poison, a pack copy mismatch or a beat that would not fit in staging, and a
+commit of such a job sends nothing.
 
-The commit walks the list in staging order:
+The commit first reads every staged beat back, one beat a cycle, and decodes
+it. A double error there ends the commit with XferMismatch before any AW, so
+memory is unchanged and the sequencer may retry the job. The reads then
+start again from the first beat, and the commit walks the list in staging
+order:
 
 - For each STORE the two burst generators start from the two copies of the
   list entry, so every burst address comes from two independent paths.
@@ -174,6 +182,13 @@ The commit walks the list in staging order:
   for a completion record, which never waits for the commit's responses.
 - The W channel follows the order of accepted AWs, so a record is written
   between two bursts of the commit and never inside one.
+- WLAST is set by comparing the length queued with the accepted AW against
+  a bitwise vote of three beat counts. A flip of one count is a detection
+  and still gives every burst exactly AWLEN + 1 beats.
+
+``commit_started_o`` is high from the first AWVALID of a STORE burst to the
+end of the commit. The sequencer allows a retry only of a job whose commit
+never raised it.
 
 We check the last registers before the port:
 
@@ -197,11 +212,15 @@ residue of a store group               group leaves the queue      STORE XferMis
 pack copies                            every staged beat           STORE XferMismatch, err_dup
 AW register copies                     before and during AWVALID   AW dropped if not yet valid
 W register check bits                  every cycle of WVALID       strobes cut
-staging double error                   beat leaves staging         beat sent without strobes
+staging write register copies          every staged beat           STORE XferMismatch, err_dup
+staged list counts                     every cycle                 err_dup, commit refused
+staging double error, read-back        before the first AW         commit detection, no AW
+staging double error, bursts           beat leaves staging         beat sent without strobes
 list, generator and state copies       every cycle of the commit   commit detection
 staging pointers                       every cycle of the commit   commit detection
 AR register copies                     AR handshake                load XferMismatch, or descriptor
                                                                    fault during a fetch
+descriptor flag copies                 every cycle                 descriptor fault
 queue pointers and counts, bus flags   every cycle                 count restart
 =====================================  ==========================  ==================================
 
@@ -220,18 +239,22 @@ An abort before the commit discards staging, so memory stays as it was.
 
 Every queue of the DMA is an ``ond_dma_queue``, which holds its pointers and
 count twice, and the AW, W, record and descriptor flags have inverted
-copies. When a pair disagrees the DMA raises ``err_dup``, takes and drops
-every R beat and B response, sends owed W beats without strobes and issues
-nothing new. After 32 cycles without a beat, a response or a handshake the
-queues, counts and flags restart from zero. A descriptor fetch that both
-copies of its flag hold open is completed with zero beats and
-``desc_fault``, and a record that both copies hold open is reported with
-SLVERR. A VALID still held at that point is dropped, against the AXI rule,
-because the subordinate has shown that it will not take it. No single flip
-of a DMA register can leave the DMA waiting, and the unit test checks this
-for 29 registers.
+copies. When the descriptor flag and its copy disagree, ``desc_fault`` is
+raised and both are set again from whether a descriptor burst is still owed.
+The ring manager discards the descriptor in flight, or counts the fault as
+idle, and the running job is not touched. When another pair disagrees the
+DMA raises ``err_dup``, takes and drops every R beat and B response, sends
+owed W beats without strobes and issues nothing new. After 32 cycles without
+a beat, a response or a handshake the queues, counts and flags restart from
+zero. A descriptor fetch that both copies of its flag hold open is completed
+with zero beats and ``desc_fault``, and a record that both copies hold open
+is reported with SLVERR. A VALID still held at that point is dropped,
+against the AXI rule, because the subordinate has shown that it will not
+take it. No single flip of a DMA register can leave the DMA waiting, and the
+unit test checks this for 29 registers.
 
-``progress_o`` is high in a cycle with any AXI handshake or a staging write.
+``progress_o`` is high in a cycle with any AXI handshake, a staging write or
+a beat of the read-back check.
 ``bus_wait_o`` is high while an AXI VALID output waits for its READY or
 while read data or a write response is owed.
 
