@@ -249,15 +249,16 @@ module ond_dma_commit
   end
 
   // COMMIT START
+  // The flag is cleared whenever the commit is idle, so a state flip that
+  // makes an idle commit look busy never reports a stale start and never
+  // costs the running job its retry.
   logic started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
-    end else if (commit_i && !busy) begin
-      started_q <= 1'b0;
-    end else if (busy && store_aw_valid_i) begin
-      started_q <= 1'b1;
+    end else begin
+      started_q <= busy && (started_q || store_aw_valid_i);
     end
   end
 

@@ -1366,11 +1366,14 @@ module tb_dma;
     fork
       run_commit(status, partial, command);
       begin
+        // The flip lands when the next beat to load is the last of a burst,
+        // where a count taken alone would miss WLAST
         while (w_strobed_beats < 3) begin
           @(posedge clk);
         end
         @(negedge clk);
-        while (!(wvalid && u_dma.u_write.w_beat_q > 1 && u_dma.u_write.w_beat_q < 12)) begin
+        while (!(!u_dma.u_write.write_queue_empty && u_dma.u_write.write_queue_head.len > 1
+                 && u_dma.u_write.w_beat_q == u_dma.u_write.write_queue_head.len)) begin
           @(negedge clk);
         end
         unique case (which)
@@ -1463,6 +1466,31 @@ module tb_dma;
     end
     check(!flushed && !u_dma.flush_q, "descriptor flag flip: no count restart");
     check(err_dup_count == dup_before, "descriptor flag flip: duplicate detector quiet");
+  endtask
+
+  // A flip of the commit state between commits is detected, and the start of
+  // the previous commit is not reported again
+  task automatic idle_commit_flip_case(bit copy);
+    int unsigned dup_before;
+    bit          started_again;
+    store_job(1, 1'b0, "commit ahead of an idle state flip");
+    dup_before    = err_dup_count;
+    started_again = 1'b0;
+    @(negedge clk);
+    if (copy) begin
+      u_dma.u_commit.state_copy_q[0] = ~u_dma.u_commit.state_copy_q[0];
+    end else begin
+      u_dma.u_commit.state_q[0] = ~u_dma.u_commit.state_q[0];
+    end
+    repeat (40) begin
+      @(posedge clk);
+      if (commit_started) begin
+        started_again = 1'b1;
+      end
+    end
+    wait_idle();
+    check(err_dup_count > dup_before, $sformatf("idle commit flip %0d: detected", copy));
+    check(!started_again, $sformatf("idle commit flip %0d: no commit start", copy));
   endtask
 
   // FLIPS DURING THE COMMIT
@@ -2470,6 +2498,9 @@ module tb_dma;
     $display("cycle %0d: desc_open_flip_case()", cycle);
     desc_open_flip_case(1'b1);
     desc_open_flip_case(1'b0);
+    $display("cycle %0d: idle_commit_flip_case()", cycle);
+    idle_commit_flip_case(1'b0);
+    idle_commit_flip_case(1'b1);
     $display("cycle %0d: read_count_flip_case()", cycle);
     read_count_flip_case();
     $display("cycle %0d: desc_fault_case()", cycle);
