@@ -110,7 +110,7 @@ def main():
         keys = [key for key, row in keyed.items() if row[3] == kind]
         drawn += shuf(keys, args.count // 2, f"{args.seed_name}-{kind}")
 
-    next_id = len(existing) + 1
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     with TABLE.open("a", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         if not existing:
