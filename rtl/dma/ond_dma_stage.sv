@@ -55,6 +55,7 @@ module ond_dma_stage
 
   // GROUP STAGE
   logic         write_valid_q;
+  logic         ram_write_q;
   logic         group_valid_q;
   group_count_t groups_total_q;
   group_count_t groups_loaded_q;
@@ -71,7 +72,7 @@ module ond_dma_stage
   assign group_take_o = running_i && group_valid_i && (!group_valid_q || group_push)
       && (groups_loaded_q != groups_total_q);
   assign complete_o = (groups_pushed_q == groups_total_q) && (pack_fill == '0) && !group_valid_q
-      && !write_valid_q;
+      && !write_valid_q && !ram_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,6 +203,9 @@ module ond_dma_stage
   logic                           count_bad;
   logic                           staged_bad_q;
   logic                           beat_bad;
+  logic        [   CodeWidth-1:0] ram_code_q;
+  stage_addr_t                    ram_address_q;
+  logic                           ram_address_bad;
 
   assign write_full = (write_ptr_q >= stage_addr_t'(StagingBeats));
   assign write_ptr_mismatch = (write_ptr_q != ~write_ptr_copy_q);
@@ -214,7 +218,7 @@ module ond_dma_stage
       && ((beats_written_q != pack_beats) || (beats_written_q != pack_beats_copy));
   assign beat_bad = (beat_emit && (pack_mismatch || pack_poison || pack_poison_copy))
       || (write_valid_q && (write_full || write_ptr_mismatch || !running_i)) || count_bad
-      || write_mismatch;
+      || write_mismatch || ram_address_bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,6 +245,27 @@ module ond_dma_stage
       .code_o(write_code)
   );
 
+  // The encoded beat is registered once more in front of the macros, because
+  // the encoder's trees and the macro pins do not fit in one cycle after the
+  // beat register. The RAM write lands a cycle after the pointer moves, and
+  // the beat count follows the RAM write, so a lost or extra write shows in
+  // the count check. Its address must be the one the pointer just left.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_write_q   <= 1'b0;
+      ram_code_q    <= '0;
+      ram_address_q <= '0;
+    end else begin
+      ram_write_q <= write_o && !clear_i;
+      if (write_o) begin
+        ram_code_q    <= write_code;
+        ram_address_q <= write_ptr_q;
+      end
+    end
+  end
+
+  assign ram_address_bad = ram_write_q && (ram_address_q != write_ptr_q - stage_addr_t'(1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q      <= '0;
@@ -263,7 +288,7 @@ module ond_dma_stage
         if (beat_bad) begin
           store_bad_q <= 1'b1;
         end
-        if (write_o) begin
+        if (ram_write_q) begin
           beats_written_q <= beats_written_q + beat_count_t'(1);
         end
       end
@@ -277,7 +302,7 @@ module ond_dma_stage
 
   assign store_bad_o = store_bad_q || count_bad;
   assign staged_bad_o = staged_bad_q || write_ptr_mismatch || entries_mismatch;
-  assign dup_error_o  = (beat_emit && pack_mismatch) || write_mismatch
+  assign dup_error_o  = (beat_emit && pack_mismatch) || write_mismatch || ram_address_bad
       || (entries_mismatch && !entries_mismatch_q);
 
   // STAGING RAM
@@ -295,9 +320,9 @@ module ond_dma_stage
       .rd_en_i  (read_issue),
       .rd_addr_i(read_ptr_q),
       .rd_data_o(read_code),
-      .wr_en_i  (write_o),
-      .wr_addr_i(write_ptr_q),
-      .wr_data_i(write_code)
+      .wr_en_i  (ram_write_q && !clear_i),
+      .wr_addr_i(ram_address_q),
+      .wr_data_i(ram_code_q)
   );
 
   // STAGED LIST (two copies, the second inverted)
@@ -401,6 +426,7 @@ module ond_dma_stage
   `OND_ASSERT(StagingWriteInRange, write_o |-> (write_ptr_q < stage_addr_t'(StagingBeats)))
   `OND_ASSERT(StagingReadInRange, read_issue |-> (read_ptr_q < stage_addr_t'(StagingBeats)))
   `OND_ASSERT(StagingReadBehindWrite, read_ptr_q <= write_ptr_q)
+  `OND_ASSERT(StagingRamWriteFollowsPointer, !ram_address_bad)
   `OND_ASSERT(PrefetchNoOverflow, read_pending_q |-> (!prefetch_full || beat_pop_i))
   `OND_ASSERT(PrefetchPopValid, beat_pop_i |-> !prefetch_empty)
   `OND_ASSERT(ListStartOnlyWhenRoom,
