@@ -158,7 +158,11 @@ residues checked, are packed in two copies compared beat by beat, and each
 beat is written with its strobes and SECDED check bits into the staging RAM,
 one beat a cycle. Each packed beat is registered before its encoder, and the
 beat of the second copy is registered beside it. The two registers are
-compared at the staging write. Staging holds StagingBeats words behind
+compared, and the encoded word is registered once more in front of the
+macros, because the encoder and the macro pins do not fit in one cycle. That
+RAM write lands a cycle after the write pointer moves, its address is checked
+against the pointer, and the beat count of the STORE is taken at the RAM
+write, so a lost or extra write is reported. Staging holds StagingBeats words behind
 ond_ram_1r1w (fakeregfile_128x64 macros in both builds). The DMA keeps a
 list of the job's staged STOREs (address, width, count, command) in two
 copies. The two counts of the list are compared in every cycle, so a flip is
