@@ -85,7 +85,7 @@ module ond_tb_fault_inject
     `OND_LANE_SITE(25, ond_tb_env::SiteLane, u_bfly_array.gen_lane[lane].u_lane.u_mont_mul.t_q[6])
     `OND_LANE_SITE(26, ond_tb_env::SiteLane, u_bfly_array.gen_lane[lane].u_lane.u_mont_mul.m_parts_q)
     `OND_LANE_SITE(27, ond_tb_env::SiteLane, u_bfly_array.gen_lane[lane].u_lane.u_mont_mul.m_q[4])
-    `OND_LANE_SITE(28, ond_tb_env::SiteLane, u_bfly_array.gen_lane[lane].u_lane.u_mont_mul.m_q[8])
+    `OND_LANE_SITE(28, ond_tb_env::SiteLane, u_bfly_array.gen_lane[lane].u_lane.u_mont_mul.m_q[7])
     `OND_LANE_SITE(29, ond_tb_env::SiteLane, u_bfly_array.gen_lane[lane].u_lane.u_mont_mul.mp_parts_q)
     `OND_LANE_SITE(30, ond_tb_env::SiteLane, u_bfly_array.gen_lane[lane].u_lane.u_mont_mul.mp_low_q)
     `OND_LANE_SITE(31, ond_tb_env::SiteLane, u_bfly_array.gen_lane[lane].u_lane.u_mont_mul.u_q)

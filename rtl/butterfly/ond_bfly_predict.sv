@@ -2,39 +2,39 @@
 module ond_bfly_predict
   import ond_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  // Operand cycle
-  input  lane_ctrl_t   ctrl_check_i,
-  input  residue_t     group_x_residue_i,
-  input  residue_t     group_y_residue_i,
-  input  residue_t     group_w_residue_i,
-  input  residue_t     twiddle_residue_i,
-  input  residue_t     imm_x_residue_i,
-  input  residue_t     imm_y_residue_i,
-  input  residue_t     imm_w_residue_i,
-  input  residue_t     p_residue_i,
-  // Multiplier operand registers, one cycle after the operands
-  input  mul_operand_t mul_a_i,
-  input  mul_operand_t mul_b_i,
-  input  logic         pre_carry_i,
-  input  logic         pre_borrow_i,
-  // Multiplier outputs
-  input  logic         product_valid_i,
-  input  coef_t        quotient_i,
-  input  logic         reduced_i,
-  input  logic         low_nonzero_i,
-  // Output registers
-  input  logic         out_valid_i,
-  input  coef_t        out0_i,
-  input  coef_t        out1_i,
-  input  logic         out0_carry_i,
-  input  logic         out1_carry_i,
-  output residue_t     out0_residue_o,
-  output residue_t     out1_residue_o,
-  output logic         poison_o,
-  output logic         err_residue_o,
-  output logic         err_counter_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    // Operand cycle
+    input  lane_ctrl_t   ctrl_check_i,
+    input  residue_t     group_x_residue_i,
+    input  residue_t     group_y_residue_i,
+    input  residue_t     group_w_residue_i,
+    input  residue_t     twiddle_residue_i,
+    input  residue_t     imm_x_residue_i,
+    input  residue_t     imm_y_residue_i,
+    input  residue_t     imm_w_residue_i,
+    input  residue_t     p_residue_i,
+    // Multiplier operand registers, one cycle after the operands
+    input  mul_operand_t mul_a_i,
+    input  mul_operand_t mul_b_i,
+    input  logic         pre_carry_i,
+    input  logic         pre_borrow_i,
+    // Multiplier outputs
+    input  logic         product_valid_i,
+    input  coef_t        quotient_i,         // a cycle before product_valid_i
+    input  logic         reduced_i,
+    input  logic         low_nonzero_i,
+    // Output registers
+    input  logic         out_valid_i,
+    input  coef_t        out0_i,
+    input  coef_t        out1_i,
+    input  logic         out0_carry_i,
+    input  logic         out1_carry_i,
+    output residue_t     out0_residue_o,
+    output residue_t     out1_residue_o,
+    output logic         poison_o,
+    output logic         err_residue_o,
+    output logic         err_counter_o
 );
 
   `include "ond_assert.svh"
@@ -216,31 +216,31 @@ module ond_bfly_predict
   residue_t b_actual_cross;
 
   ond_residue #(
-    .Width(CoefWidth)
+      .Width(CoefWidth)
   ) u_residue_a (
-    .value_i  (mul_value(mul_a_i)),
-    .residue_o(a_actual)
+      .value_i  (mul_value(mul_a_i)),
+      .residue_o(a_actual)
   );
 
   ond_residue #(
-    .Width(CoefWidth)
+      .Width(CoefWidth)
   ) u_residue_a_cross (
-    .value_i  (cross_value(mul_a_i)),
-    .residue_o(a_actual_cross)
+      .value_i  (cross_value(mul_a_i)),
+      .residue_o(a_actual_cross)
   );
 
   ond_residue #(
-    .Width(CoefWidth)
+      .Width(CoefWidth)
   ) u_residue_b (
-    .value_i  (mul_value(mul_b_i)),
-    .residue_o(b_actual)
+      .value_i  (mul_value(mul_b_i)),
+      .residue_o(b_actual)
   );
 
   ond_residue #(
-    .Width(CoefWidth)
+      .Width(CoefWidth)
   ) u_residue_b_cross (
-    .value_i  (cross_value(mul_b_i)),
-    .residue_o(b_actual_cross)
+      .value_i  (cross_value(mul_b_i)),
+      .residue_o(b_actual_cross)
   );
 
   assign check_multiplies = mode_multiplies(mode_q[CheckStage]);
@@ -333,6 +333,7 @@ module ond_bfly_predict
   residue_t      [             QuotientChunks-1:0] quotient_chunk;
   residue_pair_t                                   quotient_first;
   residue_pair_t                                   quotient_words;
+  residue_pair_t                                   quotient_words_q;
   residue_t      [                            1:0] quotient_term;
   final_term_t   [                            1:0] final_d;
   residue_t                                        reduce_correction;
@@ -372,18 +373,18 @@ module ond_bfly_predict
 
     for (genvar row = 0; row < ResidueWidth; row++) begin : gen_row
       assign rows[2*row*ResidueWidth+:ResidueWidth] = late_q[index].scale[row] ? rotate_residue(
-          quotient_words.sum_bits, row
+          quotient_words_q.sum_bits, row
       ) : '0;
       assign rows[(2*row+1)*ResidueWidth+:ResidueWidth] = late_q[index].scale[row] ? rotate_residue(
-          quotient_words.carry_bits, row
+          quotient_words_q.carry_bits, row
       ) : '0;
     end
 
     ond_residue #(
-      .Width(RowsWidth)
+        .Width(RowsWidth)
     ) u_residue_term (
-      .value_i  (rows),
-      .residue_o(quotient_term[index])
+        .value_i  (rows),
+        .residue_o(quotient_term[index])
     );
   end
 
@@ -408,17 +409,17 @@ module ond_bfly_predict
   logic     valid_mismatch;
 
   ond_residue #(
-    .Width(CoefWidth)
+      .Width(CoefWidth)
   ) u_residue_out0 (
-    .value_i  (out0_i),
-    .residue_o(out0_actual)
+      .value_i  (out0_i),
+      .residue_o(out0_actual)
   );
 
   ond_residue #(
-    .Width(CoefWidth)
+      .Width(CoefWidth)
   ) u_residue_out1 (
-    .value_i  (out1_i),
-    .residue_o(out1_actual)
+      .value_i  (out1_i),
+      .residue_o(out1_actual)
   );
 
   assign out0_predict = add_residue(
@@ -459,7 +460,10 @@ module ond_bfly_predict
   end
 
   // DATA REGISTERS
+  // The quotient arrives a cycle early and leaves its compression in a
+  // register, which keeps the residue tree of the final stage within the cycle.
   always_ff @(posedge clk_i) begin
+    quotient_words_q <= quotient_words;
     mode_q[CheckStage] <= ctrl_check_i.mode;
     x_q[CheckStage] <= x_select;
     y_q <= y_select;

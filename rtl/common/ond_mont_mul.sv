@@ -2,18 +2,18 @@
 module ond_mont_mul
   import ond_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic         valid_i,
-  input  mul_operand_t a_i,           // one copy per partial product
-  input  mul_operand_t b_i,
-  input  coef_t        p_i,
-  input  coef_t        p_inv_neg_i,
-  output logic         valid_o,       // MulLatency cycles after valid_i
-  output coef_t        product_o,     // a * b * R^-1 mod p, in [0, p)
-  output coef_t        quotient_o,    // m = (a * b mod R) * p_inv_neg mod R
-  output logic         reduced_o,     // final subtraction of p was applied
-  output logic         low_nonzero_o  // low half of a * b + m * p not zero
+    input logic clk_i,
+    input logic rst_ni,
+    input logic valid_i,
+    input mul_operand_t a_i,  // one copy per partial product
+    input mul_operand_t b_i,
+    input coef_t p_i,
+    input coef_t p_inv_neg_i,
+    output logic valid_o,  // MulLatency cycles after valid_i
+    output coef_t product_o,  // a * b * R^-1 mod p, in [0, p)
+    output coef_t quotient_o,  // m = (a * b mod R) * p_inv_neg mod R, a cycle before valid_o
+    output logic reduced_o,  // final subtraction of p was applied
+    output logic low_nonzero_o  // low half of a * b + m * p not zero
 );
 
   `include "ond_assert.svh"
@@ -90,7 +90,7 @@ module ond_mont_mul
   copies_low_t                          t_copy_q;  // stage 2
   logic                                 t_low_nonzero_q        [3:6];
   redundant_low_t                       m_parts_q;  // stage 3
-  coef_t                                m_q                    [4:8];  // quotient, stages 4 to 8
+  coef_t                                m_q                    [4:7];  // quotient, stages 4 to 7
   copies_t                              m_copy_q;  // stage 4
   redundant_t                           mp_parts_q;  // stage 5
   coef_t                                mp_low_q;  // stage 6
@@ -196,7 +196,6 @@ module ond_mont_mul
     low_nonzero_q[7] <= |low_sum_d;
 
     // Stage 8
-    m_q[8] <= m_q[7];
     low_nonzero_q[8] <= low_nonzero_q[7];
     reduced_q <= !difference_d[Width+1];
     product_q <= difference_d[Width+1] ? coef_t'(u_q) : coef_t'(difference_d);
@@ -205,7 +204,7 @@ module ond_mont_mul
   // OUTPUTS
   assign valid_o = valid_q[MulLatency-1];
   assign product_o = product_q;
-  assign quotient_o = m_q[8];
+  assign quotient_o = m_q[7];
   assign reduced_o = reduced_q;
   assign low_nonzero_o = low_nonzero_q[8];
 
@@ -374,6 +373,6 @@ module ond_mont_mul
   `OND_ASSERT(ParametersStable, (|valid_q) |-> $stable(p_i) && $stable(p_inv_neg_i))
   `OND_ASSERT(ProductReduced, valid_o |-> product_o < p_i)
   `OND_ASSERT_KNOWN(ValidKnown, 1'b1, valid_o)
-  `OND_ASSERT_KNOWN(ProductKnown, valid_o, {product_o, quotient_o, reduced_o, low_nonzero_o})
+  `OND_ASSERT_KNOWN(ProductKnown, valid_o, {product_o, reduced_o, low_nonzero_o})
 
 endmodule

@@ -436,11 +436,11 @@ module tb_ond_bfly_array;
   endtask
 
   task automatic flip_quotient();
-    forced_value = u_dut.gen_lane[0].u_lane.u_mont_mul.m_q[8] ^
+    forced_value = u_dut.gen_lane[0].u_lane.u_mont_mul.m_q[7] ^
         (coef_t'(1) << $urandom_range(Width - 1));
-    force u_dut.gen_lane[0].u_lane.u_mont_mul.m_q[8] = forced_value;
+    force u_dut.gen_lane[0].u_lane.u_mont_mul.m_q[7] = forced_value;
     #8;
-    release u_dut.gen_lane[0].u_lane.u_mont_mul.m_q[8];
+    release u_dut.gen_lane[0].u_lane.u_mont_mul.m_q[7];
   endtask
 
   task automatic flip_output();
@@ -496,7 +496,7 @@ module tb_ond_bfly_array;
 
   task automatic fault_quotient(bit early);
     issue_lane0(LaneCt, random_below(modulus), 1'b1, 1'b1);
-    idle_cycles(early ? 4 : 8);
+    idle_cycles(early ? 4 : 7);
     randomize_cycle(0, 1'b1);
     fork
       commit_cycle(1'b0);

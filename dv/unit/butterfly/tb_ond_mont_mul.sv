@@ -136,6 +136,13 @@ module tb_ond_mont_mul;
     end
   endtask
 
+  // The quotient leaves the multiplier a cycle before its product
+  coef_t quotient_late;
+
+  always @(posedge clk) begin
+    quotient_late <= quotient;
+  end
+
   always @(posedge clk) begin
     if (rst_n && valid_out) begin
       request_t request;
@@ -147,8 +154,8 @@ module tb_ond_mont_mul;
         sum = expected_sum(request);
         check(cycle == request.issue_cycle + MulLatency, $sformatf(
               "latency %0d for a=%0d b=%0d", cycle - request.issue_cycle, request.a, request.b));
-        check(longint'(quotient) == expected_quotient(request), $sformatf(
-              "quotient %0d for a=%0d b=%0d p=%0d", quotient, request.a, request.b, request.p));
+        check(longint'(quotient_late) == expected_quotient(request), $sformatf(
+              "quotient %0d for a=%0d b=%0d p=%0d", quotient_late, request.a, request.b, request.p));
         check(low_nonzero == ((sum % wide_t'(Radix)) != 0), $sformatf(
               "low_nonzero %0b for a=%0d b=%0d p=%0d", low_nonzero, request.a, request.b, request.p
               ));
