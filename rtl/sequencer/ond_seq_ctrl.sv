@@ -941,6 +941,7 @@ module ond_seq_ctrl
       (xfer_req_o)))
   `OND_ASSERT(CtrlVerifyAlone, launch_verify |-> (chk_ptr_q == ChkPtrWidth'(1)))
   `OND_ASSERT(CtrlVerifyOnlyInJob, verify_active_q |-> job_active)
+  `OND_ASSERT(CtrlVerifyWritesNothing, verify_active_q |-> !cur_writes_q)
   `OND_ASSERT(CtrlMainAfterList, launch_main && !is_param |-> (chk_ptr_q == chk_count_q))
   `OND_ASSERT(CtrlSuccessNoAbort, (finish && !recovering) |-> !chk_abort_i)
   `OND_ASSERT(CtrlPrepIndexInRange, (prep_state_q != PrepIdle) |-> (prep_index_q < count_q))
