@@ -144,6 +144,7 @@ module tb_scratchpad;
   int unsigned       read_faults;
   int unsigned       write_faults;
   int unsigned       resets;
+  int unsigned       slot_flips;
   bit                mismatch_seen  [      $];
 
   // REQUEST BUILDERS
@@ -658,6 +659,39 @@ module tb_scratchpad;
     next_cycle();
   endtask
 
+  // A read of one group, then one bit of its decoded slot select cleared in
+  // stage 2 for a cycle. The bank then returns an all-zero word, which decodes
+  // clean, so only the slot compare can report it and poison the group.
+  task automatic flip_slot_select();
+    int unsigned group;
+    int unsigned bank;
+    int unsigned slot;
+    int unsigned log_n;
+    group = random_below(NumReadGroups);
+    bank  = random_below(BanksPerSlot);
+    slot  = random_below(NumSlots);
+    log_n = random_log_n();
+    clear_inputs();
+    rd_req[group] = run_request(slot, log_n, random_below((1 << log_n) / NumLanes) * NumLanes,
+                                random_below(2) == 1);
+    rd_check[group] = rd_req[group];
+    commit_cycle(NumReadGroups'(1) << group, 1'b0);
+    next_cycle();
+
+    clear_inputs();
+    commit_cycle('0, 1'b0);
+    next_cycle();
+    check(u_dut.rd_slot_hot_2_q[group][bank] === NumSlots'(1) << slot, $sformatf(
+          "group %0d bank %0d slot select %b, expected slot %0d",
+          group,
+          bank,
+          u_dut.rd_slot_hot_2_q[group][bank],
+          slot
+          ));
+    u_dut.rd_slot_hot_2_q[group][bank][slot] = 1'b0;
+    slot_flips++;
+  endtask
+
   // Reset in mid-traffic: requests presented during reset are dropped, the
   // outputs stay zero, and a read in the first cycle after reset is served.
   task automatic reset_under_traffic();
@@ -705,6 +739,7 @@ module tb_scratchpad;
     read_faults = 0;
     write_faults = 0;
     resets = 0;
+    slot_flips = 0;
     for (int unsigned entry = 0; entry < History; entry++) begin
       exp_double[entry] = 1'b0;
       exp_slots[entry] = '0;
@@ -746,6 +781,14 @@ module tb_scratchpad;
     ram_run = 1'b0;
     sweep();
 
+    // SLOT SELECT FLIPS
+    repeat (24) begin
+      flip_slot_select();
+      random_cycle(1'b0, '0, 1'b1);
+      next_cycle();
+    end
+    sweep();
+
     // SCRUB OF SOME SLOTS UNDER TRAFFIC ON THE OTHERS
     scrub(8'b0000_0101, 1'b1);
     sweep();
@@ -761,8 +804,8 @@ module tb_scratchpad;
 
     $display("lanes read %0d, written %0d, single errors read %0d, double %0d", read_lanes,
              written_lanes, single_reads, double_reads);
-    $display("check-copy faults on reads %0d, on writes %0d, resets %0d", read_faults,
-             write_faults, resets);
+    $display("check-copy faults on reads %0d (slot select flips %0d), on writes %0d, resets %0d",
+             read_faults, slot_flips, write_faults, resets);
     $display("RAM wrapper reads %0d, failed %0d", ram_passed, ram_failed);
     passed += ram_passed;
     failed += ram_failed;
