@@ -112,7 +112,7 @@ def main():
 
     next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     with TABLE.open("a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         if not existing:
             handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL, never to the\n"
                          "# product, and run against its test, which must fail.\n")
