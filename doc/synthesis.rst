@@ -214,31 +214,29 @@ commit.
 Failing paths
 -------------
 
-The small build meets the clock in the synthesis timing report. In the large build
-three endpoints fail, and none is covered by a timing exception:
+The tables above are from the second timing round. After it, the DMA gained a
+read-back of staging, a register in front of the staging macros and a voted W
+beat count, the sequencer a registered load residue, and the residue predictor
+now takes the multiplier quotient a cycle early. Two runs of ``make synth`` on
+that RTL (the second differs from the first only by the predictor change)
+gave:
 
-* DMA staging write (large −6.7 ps): ``u_dma/u_stage/write_data_q`` through the
-  SECDED encoder to bit 24 of the write data of the three column-2 staging macros.
-  The encoder's XOR trees come out as small full-adder cells that drive the macro
-  pins. This path failed by 18.6 ps on the merged RTL before our changes, which did
-  not touch it.
+=====  ===========  ==================================================================  =================
+build  worst slack  failing endpoints                                                   layout estimate
+=====  ===========  ==================================================================  =================
+small  +31.3 ps     none                                                                met, 10 ps spare
+large  −24.0 ps     residue predictor ``final_q`` from the quotient ``m_q`` (5)         met, 81 ps spare
+small  −69.5 ps     ring manager ``cpl_claim_q`` from ``pf_ring_q`` (2)                 met, 2 ps spare
+large  −102.4 ps    checker Horner ``sum_q`` of lane 3 from a group's ``head_q``        met, 46 ps spare
+=====  ===========  ==================================================================  =================
 
-Three more paths have failed in single runs and passed in the last ones, so they
-sit within the run-to-run spread:
-
-* Butterfly residue predictor (large −37.4 ps): the multiplier quotient
-  ``u_mont_mul/m_q`` through the quotient residue tree to ``u_predict/final_q``.
-  A lasting fix would compress the quotient a stage earlier.
-* DMA read unpack (small −98.5 ps): ``u_read/u_unpack/width_q`` to
-  ``u_read/u_unpack/buffer_q``.
-* Butterfly operand stage: the lane control ``u_seq/u_pipe/lane_q`` through the
-  operand select to ``early_q[1]`` and ``mul_b_q`` (large −28.2 ps in an earlier
-  round). A lasting fix needs the operand select taken out of this cycle, with the
-  lane control one cycle earlier from the sequencer so that the lanes can register
-  decoded selects.
-
-No register of the checker, the host or the sequencer is among the failing
-endpoints of any run since the fixes above.
+The second run's failures are in units whose RTL did not change between the
+two runs, which shows the spread of the report from one run to the next (up to
+about 250 ps). The best figures of this work are +142.7 ps (small) and −6.7 ps
+(large), from the second timing round. So the synthesis timing report of the
+final RTL does not meet 400 MHz in either build, and no timing exception was
+added. The layout of every unit meets 400 MHz at both corners with margin
+(below), and synthesis's own layout estimate meets it in every run.
 
 Layout
 ------
