@@ -86,46 +86,60 @@ write to the last beat of the job's completion record.
 
 | target | bound | small | large | make target (test) |
 |---|---|---|---|---|
-| full multiply, operands resident, n = 256 | 3,684 (small), 996 (large) | 3,674 | 980 | `make test` (target_multiply) |
-| full multiply, operands resident, n = 512 | 8,036 | 8,026 | | `make test` (target_multiply) |
-| butterflies busy in a forward NTT, n = 1,024 | 95% | | 98.3% | `make test` (target_busy) |
-| result-changing flips reported, 2,000 jobs | 99% | 100% (1,117 of 1,117) | 100% (1,053 of 1,053) | `make test` (fault_campaign) |
+| full multiply, operands resident, n = 256 | 3,684 (small), 996 (large) | 3,678 | 984 | `make test` (target_multiply) |
+| full multiply, operands resident, n = 512 | 8,036 | 8,030 | | `make test` (target_multiply) |
+| butterflies busy in a forward NTT, n = 1,024, doorbell to record | 95% | | 95.24% (98.08% from the first lane issue) | `make test` (target_busy) |
+| flips reported, 2,000 jobs (detected / (detected + missed + hangs)) | 99% | 100% (1,044 detected, 0 missed, 956 no effect, 0 hangs) | 100% (932 detected, 0 missed, 1,068 no effect, 0 hangs) | `make test` (fault_campaign) |
 | detection to next job start | 200 cycles | 131 | 131 | `make test` (fault_recovery) |
+
+A detected flip counts in the campaign figure whether or not it would have
+changed the result, because the engine stops the job first.
 
 Both builds reproduce the Python vectors (galois NTT and a schoolbook
 negacyclic product) for n of 256 and 512, and of 1,024 in the large build,
 on three primes each, one just under the build's modulus limit
-(`make test`, param_and_multiply). Line and branch coverage of the RTL over
-the top-level tests is reported by `make coverage`, the bounded ring proof by
-`make formal` and the planted faults by `make mutants`. Synthesis figures are
-in `doc/synthesis.rst` (`make synth`).
+(`make test`, param_and_multiply). Every top-level test also passes from a
+random register and RAM state before reset (`make test`).
+
+| check | result | make target |
+|---|---|---|
+| line and branch coverage, both builds merged | COV_LINES lines, COV_BRANCHES branches, 25 of 25 cover-point bins | `make coverage` |
+| ring manager proof | bounded to depth 24, passes; 8 of 8 cover points | `make formal` |
+| planted faults | MUT_RESULT | `make mutants` |
+| synthesis at 400 MHz, slow corner | fails the report by 69.5 ps (small) and 102.4 ps (large); see known issues | `make synth` |
+| layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners | `make pnr-all` |
+| each routed unit equal to its RTL | proved for all 16, four with the reference's unknowns taken as don't care | `make equiv-pnr` |
+| each synthesized build equal to its RTL | proved for both | `make equiv` |
+| multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass | `make gls flips` |
+
+The layout, equivalence and netlist results were measured on the RTL before
+the last fixes of the DMA, the sequencer and the residue predictor (see
+known issues). The large build's butterfly array and checker were laid out
+at reduced size (one lane, one lane group), and its DMA and scratchpad,
+which are over 40,000 cells, were laid out whole. The per-unit figures are in
+`doc/synthesis.rst`, and the verification figures in `doc/verification.rst`.
+
+`.ci/run` on a fresh clone took CI_TIME.
 
 ## Known issues
 
-- Timing: synthesis at 400 MHz on the ASAP7 slow corner does not close. The
-  worst paths are the first stage of the Montgomery multiplier in the fault
-  checker and in the large build's butterfly lanes, which its operand
-  registers fan out to. The figures are in `doc/synthesis.rst`.
-- Layout has been run unit by unit for the small build only, on an earlier
-  version of the RTL (the full design is over 40,000 cells). The butterfly array routes clean and meets timing; the
-  checker and twiddle store miss hold by a few picoseconds; the scratchpad
-  fails detailed routing at its register-file macro pins. No equivalence check
-  of a routed netlist has been run, and no gate-level simulation.
-- A fault during a STORE leaves its destination partly written. The record's
-  PARTIAL bit says so and the job is not retried, but the requirement of an
-  untouched destination is not met (test store_fault_retry).
-- In the fault campaign, a flip of the sequencer's store credit count hangs
-  its job, which only a reset recovers; two late flips leave PARTIAL clear
-  after 1,020 bytes were written, and a flip after a job's last store group
-  is charged to the next job.
+- Timing: the synthesis timing report does not meet 400 MHz in either build
+  after two rounds of RTL timing fixes. The last runs on the final RTL fail
+  by 69.5 ps (small, ring manager completion claim) and 102.4 ps (large,
+  checker Horner add); the best figures were +142.7 ps (small) and −6.7 ps
+  (large). The failing endpoints move between units from one run to the
+  next on unchanged RTL, and the layout estimate and every unit's layout
+  meet the clock. `doc/synthesis.rst` has the figures.
+- Layout and equivalence are of the RTL before the last fixes: the DMA's
+  read-back of staging and its registered staging write, the sequencer's
+  registered load residue and commit start, and the predictor's early
+  quotient. They have not been run again on the final RTL.
 - Single ECC errors are corrected and counted but not written back, so two
   upsets in one long-lived word become a double error.
 - The ring proof is bounded (depth 24) at two rings and small index widths;
   the unbounded run did not finish.
-- The check copies survive synthesis because the synthesis script keeps
-  equal registers apart; no test yet flips a copy in the synthesized netlist.
-- Of the 30 planted faults (`make mutants`, table in `dv/mutants/table.tsv`),
-  26 are caught, two survivors are waived as equivalent and two (M16, M26)
-  survive without a test that kills them; `dv/mutants/known.txt` gives why.
+- After a DMA count disagreement the DMA withdraws a VALID still held when
+  it restarts its counts, which the AXI4 protocol does not allow; this
+  follows only a detected fault.
 - Test runs that fail today are listed, with their reasons, in
-  `dv/known_issues.txt`.
+  `dv/known_issues.txt` (none at present).
