@@ -27,6 +27,7 @@ sequencer/ond_seq_checker.sv
 sequencer/ond_seq_account.sv
 sequencer/ond_seq_ranges.sv
 sequencer/ond_seq_watchdog.sv
+sequencer/ond_seq_flow.sv
 sequencer/ond_seq_ctrl.sv
 sequencer/ond_seq.sv
 checker/ond_chk_horner.sv

@@ -95,57 +95,35 @@ module ond_seq_ctrl
   localparam int unsigned MaxChkCmds = 5;
   localparam int unsigned ChkPtrWidth = 3;
   localparam int unsigned DrainWidth = $clog2(IssueToCommit + 1);
-  localparam int unsigned ParamWords = 4;
 
   typedef logic [SlotCount-1:0] slot_mask_t;
 
-  typedef enum logic [3:0] {
-    JobIdle    = 4'd0,
-    JobLoad    = 4'd1,
-    JobCheck   = 4'd2,
-    JobWaitChk = 4'd3,
-    JobRun     = 4'd4,
-    JobFinish  = 4'd5,
-    JobRecover = 4'd6,
-    JobResult  = 4'd7,
-    JobScan    = 4'd8,
-    JobCommit  = 4'd9
-  } job_state_e;
+  // JOB AND PREPARATION STATE
+  logic job_accept;
+  logic recovering;
+  logic job_active;
+  logic finish;
+  logic job_idle;
+  logic job_load;
+  logic job_check;
+  logic job_scan;
+  logic job_run;
+  logic result_stage;
+  logic error_window;
+  logic prep_check;
+  logic prep_wait;
+  logic prep_done;
+  logic err_event;
+  logic end_sent;
+  logic param_idle;
+  logic param_fail;
+  logic recover_drained;
+  logic committed_q;
+  logic commit_wait_q;
 
-  typedef enum logic [2:0] {
-    PrepIdle  = 3'd0,
-    PrepCheck = 3'd1,
-    PrepEmit  = 3'd2,
-    PrepWait  = 3'd3,
-    PrepHold  = 3'd4,
-    PrepDone  = 3'd5
-  } prep_state_e;
-
-  // STATE
-  job_state_e  job_state_q;
-  job_state_e  job_state_d;
-  prep_state_e prep_state_q;
-  prep_state_e prep_state_d;
-
-  logic        job_accept;
-  logic        recovering;
-  logic        job_active;
-  logic        finish;
-  logic        err_event;
-  logic        end_sent;
-  logic        param_idle;
-  logic        param_fail;
-  logic        recover_drained;
-  logic        staged_q;  // a STORE of the job is in staging
-  logic        committed_q;
-  logic        commit_wait_q;
-
-  assign job_ready_o = (job_state_q == JobIdle) && !sp_scrub_busy_i;
+  assign job_ready_o = job_idle && !sp_scrub_busy_i;
   assign job_accept  = job_valid_i && job_ready_o;
-  assign recovering  = (job_state_q == JobRecover);
-  assign job_active  = (job_state_q != JobIdle);
-  assign idle_o      = (job_state_q == JobIdle);
-  assign finish      = (job_state_q != JobResult) && (job_state_d == JobResult);
+  assign idle_o      = job_idle;
 
   // JOB WORDS AND DESCRIPTOR CHECKS
   logic         [2:0] count_q;
@@ -182,9 +160,9 @@ module ond_seq_ctrl
       .rst_ni         (rst_ni),
       .accept_i       (job_accept),
       .job_i          (job_i),
-      .load_stage_i   (job_state_q == JobLoad),
-      .check_stage_i  (job_state_q == JobCheck),
-      .parity_en_i    (job_active && (job_state_q != JobLoad)),
+      .load_stage_i   (job_load),
+      .check_stage_i  (job_check),
+      .parity_en_i    (job_active && !job_load),
       .tw_const_i     (tw_const_i),
       .tw_set_valid_i (tw_set_valid_i),
       .count_o        (count_q),
@@ -226,7 +204,7 @@ module ond_seq_ctrl
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .accept_i(job_accept),
-      .active_i(job_state_q == JobScan),
+      .active_i(job_scan),
       .count_i (count_q),
       .log_n_i (const_q.log_n),
       .select_o(scan_select),
@@ -238,13 +216,13 @@ module ond_seq_ctrl
       .index_o (scan_index)
   );
 
-  assign scan_pass       = (job_state_q == JobScan) && scan_done && !scan_fail;
+  assign scan_pass       = job_scan && scan_done && !scan_fail;
 
   assign err_parity_o    = err_parity;
   assign job_p_o         = const_q.p;
   assign job_p_inv_neg_o = const_q.p_inv_neg;
   assign job_r2_o        = const_q.r2;
-  assign const_load_o    = (job_state_q == JobCheck);
+  assign const_load_o    = job_check;
 
   // SLOT TAGS AND SHADOWS
   slot_mask_t                   tag_valid_q;
@@ -271,7 +249,7 @@ module ond_seq_ctrl
   ond_seq_plan u_plan (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .enable_i      (prep_state_q == PrepCheck),
+      .enable_i      (prep_check),
       .opcode_i      (cmd_opcode),
       .dst_i         (cmd_dst),
       .src_a_i       (cmd_src_a),
@@ -299,39 +277,15 @@ module ond_seq_ctrl
       .need_drain_o  (need_drain)
   );
 
-  // Lane groups of the planned list: every evaluation holds one, a layer
-  // evaluation holds both during the first layer, and the rest hold theirs
-  // to the end of the pass or past it
-  logic [1:0] list_groups;
-  logic [1:0] list_tail;
-
-  always_comb begin
-    list_groups = '0;
-    list_tail   = '0;
-    for (int unsigned index = 0; index < MaxChkCmds; index++) begin
-      if ((ChkPtrWidth'(index) < chk_count)
-          && (chk_list[index].op inside {ChkEval, ChkCompareEval, ChkStoreEval})) begin
-        if ((chk_list[index].port == TapPortRead) && (chk_list[index].halves == 2'b11)) begin
-          list_groups = list_groups + 2'd2;
-        end else begin
-          list_groups = list_groups + 2'd1;
-          list_tail   = list_tail + 2'd1;
-        end
-      end
-    end
-  end
-
   // Registered plan of the prepared command
   pass_t                       main_pass_q;
   pass_t                       verify_pass_q;
   logic                        has_verify_q;
   logic                        verify_done_q;
-  chk_cmd_t  [ MaxChkCmds-1:0] chk_list_q;
+  chk_cmd_t                    emit_cmd;
   logic      [ChkPtrWidth-1:0] chk_count_q;
   logic      [ChkPtrWidth-1:0] chk_ptr_q;
   logic                        need_drain_q;
-  logic      [            1:0] groups_q;
-  logic      [            1:0] main_tail_q;
   logic                        writes_q;
   opcode_e                     prep_op_q;
   logic                        has_xfer_q;
@@ -352,26 +306,11 @@ module ond_seq_ctrl
   logic      [            2:0] exec_index_q;
   logic                        chk_sent;
   logic                        emit;
-  logic                        list_clear;
   logic                        chk_idle_ok;
   logic                        exec_idle;
 
   assign drain_done = (drain_q == '0) && !((passes_pending_q != '0) && cur_writes_q);
-  // A command with a verify pass sends only its first checker command ahead
-  // of it. The rest waits until the verify pass has issued its last group
-  // and the checker is idle, because the checker would otherwise bind a
-  // second stream to the verify pass or run out of lane groups.
-  logic [ChkPtrWidth-1:0] emit_limit;
-  logic                   verify_over;
-
-  assign emit_limit = (has_verify_q && !verify_done_q) ? ChkPtrWidth'(1) : chk_count_q;
-  assign verify_over = has_verify_q && verify_done_q && (passes_pending_q == '0) && chk_idle_ok
-      && (chk_ptr_q != chk_count_q);
-  // Command 0 is prepared while ChkStart runs; its list leaves once the
-  // checker is idle again
-  assign emit = (prep_state_q == PrepEmit) && chk_sent && !err_event && list_clear
-      && ((job_state_q == JobRun) || ((job_state_q == JobWaitChk) && chk_idle_ok));
-  assign exec_idle = (passes_pending_q == '0) && !xfer_pending_q && !xfer_valid_q && param_idle;
+  assign exec_idle  = (passes_pending_q == '0) && !xfer_pending_q && !xfer_valid_q && param_idle;
 
   // LAUNCH
   logic is_store;
@@ -392,7 +331,7 @@ module ond_seq_ctrl
   always_comb begin
     launch_verify = 1'b0;
     launch_main   = 1'b0;
-    if ((job_state_q == JobRun) && (prep_state_q == PrepWait)) begin
+    if (job_run && prep_wait) begin
       if (has_verify_q && !verify_done_q) begin
         launch_verify = agen_ready_i && chk_sent;
       end else if (is_param) begin
@@ -408,282 +347,91 @@ module ond_seq_ctrl
   assign agen_start_o = launch_pass;
   assign agen_pass_o  = launch_verify ? verify_pass_q : main_pass_q;
 
-  // LIST RELEASE
-  // The first command of a list waits until the running pass has sent its
-  // first taps, because the checker starts a queued stream together with
-  // the running one when their halves differ. It also waits for an idle
-  // checker when the lane groups still held by the previous command and
-  // those of this list would exceed the two the checker has.
-  localparam int unsigned TapGuard = WriteDelay + 2;
-  localparam int unsigned GuardWidth = $clog2(TapGuard + 1);
-
-  logic                  first_issue_q;
-  logic [GuardWidth-1:0] tap_guard_q;
-  logic [           1:0] tail_q;
-
-  assign list_clear = (chk_ptr_q != '0) || (!first_issue_q && (tap_guard_q == '0)
-      && (chk_idle_ok || ({1'b0, tail_q} + {1'b0, groups_q} <= 3'd2)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_issue_q <= 1'b0;
-      tap_guard_q   <= '0;
-      tail_q        <= '0;
-    end else begin
-      if (launch_pass) begin
-        first_issue_q <= 1'b1;
-      end else if (issue_fire_i || recovering) begin
-        first_issue_q <= 1'b0;
-      end
-
-      if (first_issue_q && issue_fire_i) begin
-        tap_guard_q <= GuardWidth'(TapGuard);
-      end else if (tap_guard_q != '0) begin
-        tap_guard_q <= tap_guard_q - GuardWidth'(1);
-      end
-
-      if (launch_verify) begin
-        tail_q <= 2'd1;
-      end else if (launch_main) begin
-        tail_q <= main_tail_q;
-      end else if (chk_idle_ok || (job_state_q == JobIdle)) begin
-        tail_q <= '0;
-      end
-    end
-  end
-
-  // JOB STATE MACHINE
-  always_comb begin
-    job_state_d = job_state_q;
-    unique case (job_state_q)
-      JobIdle: begin
-        if (job_accept) begin
-          job_state_d = JobLoad;
-        end
-      end
-      JobLoad:   job_state_d = JobCheck;
-      JobCheck: begin
-        if (param_only) begin
-          job_state_d = JobRun;
-        end else if (transfers) begin
-          job_state_d = JobScan;
-        end else begin
-          job_state_d = JobWaitChk;
-        end
-      end
-      JobScan: begin
-        if (scan_pass) begin
-          job_state_d = JobWaitChk;
-        end
-      end
-      JobWaitChk: begin
-        if (chk_idle_ok) begin
-          job_state_d = JobRun;
-        end
-      end
-      JobRun: begin
-        if ((prep_state_q == PrepDone) && exec_idle) begin
-          job_state_d = JobFinish;
-        end
-      end
-      JobFinish: begin
-        if (drain_done && (param_job_q || (end_sent && chk_idle_ok))) begin
-          job_state_d = staged_q ? JobCommit : JobResult;
-        end
-      end
-      JobCommit: begin
-        if (commit_done_i && (commit_status_i == XferOk)) begin
-          job_state_d = JobResult;
-        end
-      end
-      JobRecover: begin
-        // The result may go out while the scrub still runs, because no job is
-        // taken until it ends; the record write then overlaps the scrub.
-        if (dma_idle_i && !pg_busy_i && recover_drained && !commit_wait_q) begin
-          job_state_d = JobResult;
-        end
-      end
-      JobResult: job_state_d = JobIdle;
-      default:   job_state_d = JobIdle;
-    endcase
-    if (err_event) begin
-      job_state_d = JobRecover;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_state_q <= JobIdle;
-    end else begin
-      job_state_q <= job_state_d;
-    end
-  end
-
-  // COMMIT
-  // The staged STOREs are written once every command has finished, every
-  // compare has passed and the checker is idle. A job that staged nothing
-  // gives its result without the commit.
-  assign commit_o      = (job_state_q == JobFinish) && (job_state_d == JobCommit);
-  assign stage_clear_o = job_accept;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      staged_q      <= 1'b0;
-      committed_q   <= 1'b0;
-      commit_wait_q <= 1'b0;
-    end else begin
-      if (job_accept) begin
-        staged_q    <= 1'b0;
-        committed_q <= 1'b0;
-      end else begin
-        if (xfer_fire && is_store) begin
-          staged_q <= 1'b1;
-        end
-        if (commit_started_i) begin
-          committed_q <= 1'b1;
-        end
-      end
-      if (commit_o) begin
-        commit_wait_q <= 1'b1;
-      end else if (commit_done_i) begin
-        commit_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  assign job_active_o = job_active && (job_state_q != JobResult);
-  assign watch_o = job_state_q inside {JobLoad, JobCheck, JobScan, JobWaitChk, JobRun, JobFinish,
-                                       JobCommit};
-
-  // PREPARATION STATE MACHINE
-  always_comb begin
-    prep_state_d = prep_state_q;
-    unique case (prep_state_q)
-      PrepIdle: begin
-        if (((job_state_q == JobCheck) && (check_error == ErrNone) && (param_only || !transfers))
-            || scan_pass) begin
-          prep_state_d = PrepCheck;
-        end
-      end
-      PrepCheck: prep_state_d = (chk_count == '0) ? PrepWait : PrepEmit;
-      PrepEmit: begin
-        if (emit && ((chk_ptr_q + 3'd1) == emit_limit)) begin
-          prep_state_d = PrepWait;
-        end
-      end
-      PrepWait: begin
-        if (verify_over) begin
-          prep_state_d = PrepEmit;
-        end else if (launch_main) begin
-          if (last_command) begin
-            prep_state_d = PrepDone;
-          end else if (has_xfer_q) begin
-            prep_state_d = PrepHold;
-          end else begin
-            prep_state_d = PrepCheck;
-          end
-        end
-      end
-      PrepHold: begin
-        if (exec_idle) begin
-          prep_state_d = PrepCheck;
-        end
-      end
-      PrepDone:  ;
-      default:   prep_state_d = PrepIdle;
-    endcase
-    if (err_event || recovering || (job_state_q == JobResult)) begin
-      prep_state_d = PrepIdle;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prep_state_q   <= PrepIdle;
-      prep_index_q   <= '0;
-      main_pass_q    <= '0;
-      verify_pass_q  <= '0;
-      has_verify_q   <= 1'b0;
-      verify_done_q  <= 1'b0;
-      chk_list_q     <= '0;
-      chk_count_q    <= '0;
-      chk_ptr_q      <= '0;
-      need_drain_q   <= 1'b0;
-      groups_q       <= '0;
-      main_tail_q    <= '0;
-      writes_q       <= 1'b0;
-      prep_op_q      <= OpInvalid;
-      has_xfer_q     <= 1'b0;
-      xfer_sent_q    <= 1'b0;
-      xfer_plan_q    <= '0;
-      writer_valid_q <= 1'b0;
-      writer_slot_q  <= '0;
-      writer_op_q    <= OpInvalid;
-    end else begin
-      prep_state_q <= prep_state_d;
-
-      if (job_accept) begin
-        prep_index_q   <= '0;
-        writer_valid_q <= 1'b0;
-      end
-
-      if (prep_state_q == PrepCheck) begin
-        main_pass_q         <= main_pass;
-        verify_pass_q       <= verify_pass;
-        has_verify_q        <= needs_verify;
-        verify_done_q       <= 1'b0;
-        chk_list_q          <= chk_list;
-        chk_count_q         <= chk_count;
-        chk_ptr_q           <= '0;
-        need_drain_q        <= need_drain;
-        groups_q            <= list_groups;
-        main_tail_q         <= list_tail;
-        writes_q            <= writes_slot;
-        prep_op_q           <= cmd_opcode;
-        has_xfer_q          <= cmd_opcode inside {OpLoad, OpStore, OpParam};
-        xfer_sent_q         <= 1'b0;
-
-        xfer_plan_q.addr    <= cmd_addr;
-        xfer_plan_q.command <= prep_index_q;
-        xfer_plan_q.width   <= cmd_width;
-        xfer_plan_q.count   <= (PosWidth + 1)'(1) << const_q.log_n;
-        xfer_plan_q.p       <= const_q.p;
-        unique case (cmd_opcode)
-          OpStore: xfer_plan_q.kind <= XferStore;
-          OpParam: begin
-            xfer_plan_q.kind  <= XferParam;
-            xfer_plan_q.width <= 6'd32;
-            xfer_plan_q.count <= (PosWidth + 1)'(ParamWords);
-            xfer_plan_q.p     <= '1;
-          end
-          default: xfer_plan_q.kind <= XferLoad;
-        endcase
-
-        if (writes_slot) begin
-          writer_valid_q <= 1'b1;
-          writer_slot_q  <= cmd_dst;
-          writer_op_q    <= cmd_opcode;
-        end
-      end
-
-      if (emit) begin
-        chk_ptr_q <= chk_ptr_q + 3'd1;
-      end
-
-      if (launch_verify) begin
-        verify_done_q <= 1'b1;
-      end
-
-      if (xfer_fire) begin
-        xfer_sent_q <= 1'b1;
-      end
-
-      if ((prep_state_q != PrepCheck) && (prep_state_d == PrepCheck)
-          && (job_state_q == JobRun)) begin
-        prep_index_q <= prep_index_q + 3'd1;
-      end
-    end
-  end
+  // JOB FLOW
+  ond_seq_flow #(
+      .MaxChkCmds (MaxChkCmds),
+      .ChkPtrWidth(ChkPtrWidth)
+  ) u_flow (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .accept_i         (job_accept),
+      .param_only_i     (param_only),
+      .transfers_i      (transfers),
+      .check_error_i    (check_error),
+      .scan_pass_i      (scan_pass),
+      .err_event_i      (err_event),
+      .chk_idle_ok_i    (chk_idle_ok),
+      .exec_idle_i      (exec_idle),
+      .drain_done_i     (drain_done),
+      .param_job_i      (param_job_q),
+      .end_sent_i       (end_sent),
+      .dma_idle_i       (dma_idle_i),
+      .pg_busy_i        (pg_busy_i),
+      .recover_drained_i(recover_drained),
+      .count_i          (count_q),
+      .idle_o           (job_idle),
+      .active_o         (job_active),
+      .load_o           (job_load),
+      .check_o          (job_check),
+      .scan_o           (job_scan),
+      .run_o            (job_run),
+      .result_stage_o   (result_stage),
+      .recovering_o     (recovering),
+      .finish_o         (finish),
+      .error_window_o   (error_window),
+      .job_active_o     (job_active_o),
+      .watch_o          (watch_o),
+      .xfer_fire_i      (xfer_fire),
+      .is_store_i       (is_store),
+      .commit_started_i (commit_started_i),
+      .commit_done_i    (commit_done_i),
+      .commit_status_i  (commit_status_i),
+      .stage_clear_o    (stage_clear_o),
+      .commit_o         (commit_o),
+      .committed_o      (committed_q),
+      .commit_wait_o    (commit_wait_q),
+      .launch_main_i    (launch_main),
+      .launch_pass_i    (launch_pass),
+      .issue_fire_i     (issue_fire_i),
+      .chk_sent_i       (chk_sent),
+      .passes_idle_i    (passes_pending_q == '0),
+      .emit_o           (emit),
+      .launch_verify_i  (launch_verify),
+      .last_command_i   (last_command),
+      .prep_check_o     (prep_check),
+      .prep_wait_o      (prep_wait),
+      .prep_done_o      (prep_done),
+      .prep_index_o     (prep_index_q),
+      .main_pass_i      (main_pass),
+      .verify_pass_i    (verify_pass),
+      .needs_verify_i   (needs_verify),
+      .chk_list_i       (chk_list),
+      .chk_count_i      (chk_count),
+      .need_drain_i     (need_drain),
+      .writes_slot_i    (writes_slot),
+      .opcode_i         (cmd_opcode),
+      .dst_i            (cmd_dst),
+      .addr_i           (cmd_addr),
+      .width_i          (cmd_width),
+      .log_n_i          (const_q.log_n),
+      .p_i              (const_q.p),
+      .main_pass_o      (main_pass_q),
+      .verify_pass_o    (verify_pass_q),
+      .has_verify_o     (has_verify_q),
+      .verify_done_o    (verify_done_q),
+      .emit_cmd_o       (emit_cmd),
+      .chk_count_o      (chk_count_q),
+      .chk_ptr_o        (chk_ptr_q),
+      .need_drain_o     (need_drain_q),
+      .writes_o         (writes_q),
+      .prep_op_o        (prep_op_q),
+      .has_xfer_o       (has_xfer_q),
+      .xfer_sent_o      (xfer_sent_q),
+      .xfer_plan_o      (xfer_plan_q),
+      .writer_valid_o   (writer_valid_q),
+      .writer_slot_o    (writer_slot_q),
+      .writer_op_o      (writer_op_q)
+  );
 
   // CHECKER COMMANDS
   ond_seq_checker u_checker (
@@ -692,13 +440,13 @@ module ond_seq_ctrl
       .accept_i       (job_accept),
       .job_set_i      (job_i.descriptor.header.set),
       .start_checker_i(start_checker),
-      .job_idle_i     (job_state_q == JobIdle),
-      .result_i       (job_state_q == JobResult),
+      .job_idle_i     (job_idle),
+      .result_i       (result_stage),
       .param_job_i    (param_job_q),
       .set_i          (set_q),
-      .end_ready_i    ((job_state_q == JobRun) && (prep_state_q == PrepDone) && !err_event),
+      .end_ready_i    (job_run && prep_done && !err_event),
       .emit_i         (emit),
-      .emit_cmd_i     (chk_list_q[chk_ptr_q]),
+      .emit_cmd_i     (emit_cmd),
       .end_sent_o     (end_sent),
       .cmd_free_o     (chk_sent),
       .idle_ok_o      (chk_idle_ok),
@@ -771,7 +519,7 @@ module ond_seq_ctrl
         xfer_valid_q <= 1'b0;
       end else if (xfer_fire) begin
         xfer_valid_q <= 1'b0;
-      end else if ((job_state_q == JobRun) && (prep_state_q == PrepWait) && has_xfer_q
+      end else if (job_run && prep_wait && has_xfer_q
                    && !xfer_sent_q && !xfer_valid_q && xfer_allowed
                    && (!has_verify_q || verify_done_q)) begin
         xfer_valid_q <= 1'b1;
@@ -781,7 +529,7 @@ module ond_seq_ctrl
       if (xfer_fire && !err_event && !recovering) begin
         xfer_pending_q <= 1'b1;
         xfer_index_q   <= prep_index_q;
-      end else if (xfer_done_i || (job_state_q == JobResult)) begin
+      end else if (xfer_done_i || result_stage) begin
         xfer_pending_q <= 1'b0;
       end
     end
@@ -818,20 +566,16 @@ module ond_seq_ctrl
   logic                      flush;
   slot_mask_t                ecc_slots;
   logic        [NumSets-1:0] ecc_sets;
-  logic                      error_window;
-
-  assign error_window = job_state_q inside {JobCheck, JobScan, JobWaitChk, JobRun, JobFinish,
-                                            JobCommit};
 
   ond_seq_account u_account (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .accept_i          (job_accept),
       .active_i          (job_active),
-      .check_stage_i     (job_state_q == JobCheck),
+      .check_stage_i     (job_check),
       .error_window_i    (error_window),
       .recovering_i      (recovering),
-      .result_i          (job_state_q == JobResult),
+      .result_i          (result_stage),
       .finish_i          (finish),
       .check_error_i     (check_error),
       .check_index_i     (check_index),
@@ -844,12 +588,12 @@ module ond_seq_ctrl
       .exec_index_i      (exec_index_q),
       .err_parity_i      (err_parity),
       .param_fail_i      (param_fail),
-      .tag_check_i       (prep_state_q == PrepCheck),
+      .tag_check_i       (prep_check),
       .tag_error_i       (tag_error),
       .prep_index_i      (prep_index_q),
       .err_event_o       (err_event),
       .stop_o            (stop_event),
-      .scan_fail_i       ((job_state_q == JobScan) && scan_done && scan_fail),
+      .scan_fail_i       (job_scan && scan_done && scan_fail),
       .scan_index_i      (scan_index),
       .commit_done_i     (commit_done_i && commit_wait_q),
       .commit_status_i   (commit_status_i),
@@ -908,7 +652,7 @@ module ond_seq_ctrl
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .accept_i        (job_accept),
-      .plan_i          ((prep_state_q == PrepCheck) && (tag_error == ErrNone) && !err_event),
+      .plan_i          (prep_check && (tag_error == ErrNone) && !err_event),
       .writes_slot_i   (writes_slot),
       .dst_i           (cmd_dst),
       .dst_domain_i    (dst_domain),
@@ -932,7 +676,6 @@ module ond_seq_ctrl
   `OND_ASSERT(CtrlStartWhenReady, agen_start_o |-> agen_ready_i)
   `OND_ASSERT(CtrlPassesBound, passes_pending_q <= 2'd2)
   `OND_ASSERT(CtrlResultPulse, result_valid_o |=> !result_valid_o)
-  `OND_ASSERT(CtrlAcceptWhenIdle, job_accept |-> (job_state_q == JobIdle))
   `OND_ASSERT(CtrlNoIssueInRecovery, recovering |-> !issue_fire_i)
   `OND_ASSERT(CtrlNoLaunchWithOffer, launch_pass |-> chk_sent)
   `OND_ASSERT(
@@ -944,15 +687,9 @@ module ond_seq_ctrl
   `OND_ASSERT(CtrlVerifyWritesNothing, verify_active_q |-> !cur_writes_q)
   `OND_ASSERT(CtrlMainAfterList, launch_main && !is_param |-> (chk_ptr_q == chk_count_q))
   `OND_ASSERT(CtrlSuccessNoAbort, (finish && !recovering) |-> !chk_abort_i)
-  `OND_ASSERT(CtrlPrepIndexInRange, (prep_state_q != PrepIdle) |-> (prep_index_q < count_q))
-  `OND_ASSERT(CtrlCommitWhenClean,
-              commit_o |-> chk_idle_ok && drain_done && exec_idle && end_sent && !err_event)
-  `OND_ASSERT(CtrlCommitOnce, commit_o |-> !committed_q && !commit_wait_q)
-  `OND_ASSERT(CtrlResultAfterCommit, (finish && staged_q && !recovering) |-> commit_done_i)
   `OND_ASSERT(CtrlNoRetryAfterCommit, (result_valid_o && committed_q) |-> !result_o.retry_allowed)
   `OND_ASSERT(CtrlCommitBusyInJob, commit_busy_i |-> commit_wait_q)
   `OND_ASSERT_KNOWN(CtrlResultKnown, result_valid_o, result_o)
-  `OND_ASSERT_KNOWN(CtrlStateKnown, 1'b1, job_state_q)
   `OND_ASSERT_KNOWN(CtrlXferKnown, xfer_req_valid_o, xfer_req_o)
 
 endmodule
