@@ -103,9 +103,9 @@ random register and RAM state before reset (`make test`).
 
 | check | result | make target |
 |---|---|---|
-| line and branch coverage, both builds merged | COV_LINES lines, COV_BRANCHES branches, 25 of 25 cover-point bins | `make coverage` |
+| line and branch coverage, both builds merged | 98.7% of lines, 98.3% of branches, 25 of 25 cover-point bins | `make coverage` |
 | ring manager proof | bounded to depth 24, passes; 8 of 8 cover points | `make formal` |
-| planted faults | MUT_RESULT | `make mutants` |
+| planted faults (30) | 28 caught, 2 waived as equivalent | `make mutants` |
 | synthesis at 400 MHz, slow corner | fails the report by 69.5 ps (small) and 102.4 ps (large); see known issues | `make synth` |
 | layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners | `make pnr-all` |
 | each routed unit equal to its RTL | proved for all 16, four with the reference's unknowns taken as don't care | `make equiv-pnr` |
@@ -119,7 +119,8 @@ at reduced size (one lane, one lane group), and its DMA and scratchpad,
 which are over 40,000 cells, were laid out whole. The per-unit figures are in
 `doc/synthesis.rst`, and the verification figures in `doc/verification.rst`.
 
-`.ci/run` on a fresh clone took CI_TIME.
+`.ci/run` on a fresh clone with an empty HOME took 30 minutes on 8 cores,
+while other test runs shared the machine.
 
 ## Known issues
 
