@@ -302,6 +302,23 @@ rows. It passes at 25% utilization and 0.50 placement density.
 which is a weaker claim than a proof with every unknown matched. Every proof ran
 with ``rst_ni`` low for the first cycle.
 
-Not done: layout of the checker and ring manager after their second timing round,
-and of the DMA and sequencer after the fixes found by the fault tests; layout of the
-whole design; timing simulation with extracted delays.
+Seven units were laid out again after the checker and ring manager timing round
+and the DMA and sequencer fixes found by the fault tests, but before the registered
+staging write, the residue predictor's early quotient and the second split of the
+sequencer control, with the same make target. All pass, with every net routed and
+no router DRC violation. Their routed netlists were not checked for equivalence.
+
+=====  ==================  =======  ======  =========  ========  ========  =======  =======
+build  unit                cells    macros  area µm²   setup WC  setup BC  hold WC  hold BC
+=====  ==================  =======  ======  =========  ========  ========  =======  =======
+small  ``ond_host``         18,157       0    2,544.3    +438.4   +1243.2    +55.9    +12.4
+small  ``ond_dma``          35,407       6    6,277.2    +354.1    +980.5    +54.3    +11.1
+small  ``ond_seq``          27,606       0    3,829.1    +290.8    +991.1    +31.6     +3.2
+large  ``ond_host``         18,468       0    2,574.0    +404.0   +1207.7    +57.2    +13.0
+large  ``ond_dma``          76,605       9   12,444.9    +351.4    +969.4    +54.6     +5.2
+large  ``ond_seq``          39,392       0    5,635.6    +258.6   +1044.8    +33.1     +2.5
+large  ``ond_chk_group``    58,425       0    8,197.2    +622.2   +1094.1    +35.7     +3.7
+=====  ==================  =======  ======  =========  ========  ========  =======  =======
+
+Not done: layout and equivalence of the final RTL; layout of the whole design;
+timing simulation with extracted delays.
