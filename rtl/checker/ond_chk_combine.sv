@@ -38,46 +38,6 @@ module ond_chk_combine
     logic [IdWidth-1:0] id;
   } part_tag_t;
 
-  // MODULAR ADD
-  // Both candidates on Kogge-Stone carry networks, x + y - p in carry-save
-  // form, because synthesis built ripple chains here that missed the clock.
-  typedef logic [CoefWidth:0] wide_sum_t;
-  localparam int unsigned SumWidth = $bits(wide_sum_t);
-
-  function automatic wide_sum_t fast_add(wide_sum_t lhs, wide_sum_t rhs, logic carry_in);
-    wide_sum_t generate_bits;
-    wide_sum_t propagate_bits;
-    wide_sum_t next_generate;
-    wide_sum_t next_propagate;
-    generate_bits = lhs & rhs;
-    propagate_bits = lhs ^ rhs;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int unsigned span = 1; span < SumWidth; span = span * 2) begin
-      next_generate  = generate_bits;
-      next_propagate = propagate_bits;
-      for (int unsigned index = span; index < SumWidth; index++) begin
-        next_generate[index] = generate_bits[index]
-            | (propagate_bits[index] & generate_bits[index-span]);
-        next_propagate[index] = propagate_bits[index] & propagate_bits[index-span];
-      end
-      generate_bits  = next_generate;
-      propagate_bits = next_propagate;
-    end
-    return (lhs ^ rhs) ^ {generate_bits[SumWidth-2:0], carry_in};
-  endfunction
-
-  function automatic coef_t add_mod(coef_t a, coef_t b, coef_t p);
-    coef_t     sum;
-    wide_sum_t sum_bits;
-    wide_sum_t carry_bits;
-    wide_sum_t reduced;
-    sum = coef_t'(fast_add(wide_sum_t'(a), wide_sum_t'(b), 1'b0));
-    sum_bits = wide_sum_t'(a) ^ wide_sum_t'(b) ^ ~wide_sum_t'(p);
-    carry_bits = (wide_sum_t'(a) & wide_sum_t'(b)) | ((wide_sum_t'(a) | wide_sum_t'(b)) & ~wide_sum_t'(p));
-    reduced = fast_add(sum_bits, carry_bits << 1, 1'b1);
-    return reduced[CoefWidth] ? sum : coef_t'(reduced);
-  endfunction
-
   // GROUP SELECTION
   logic                        active_q;
   logic     [GroupIdWidth-1:0] group_q;
@@ -234,7 +194,7 @@ module ond_chk_combine
   coef_t acc_q;
   coef_t acc_next;
 
-  assign acc_next = add_mod(out_tag.first ? '0 : acc_q, product, p_i);
+  assign acc_next = coef_add_mod(out_tag.first ? '0 : acc_q, product, p_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

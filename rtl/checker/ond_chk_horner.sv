@@ -30,46 +30,6 @@ module ond_chk_horner
     logic last;
   } ring_tag_t;
 
-  // MODULAR ADD
-  // Both candidates on Kogge-Stone carry networks, x + y - p in carry-save
-  // form, because synthesis built ripple chains here that missed the clock.
-  typedef logic [CoefWidth:0] wide_sum_t;
-  localparam int unsigned SumWidth = $bits(wide_sum_t);
-
-  function automatic wide_sum_t fast_add(wide_sum_t lhs, wide_sum_t rhs, logic carry_in);
-    wide_sum_t generate_bits;
-    wide_sum_t propagate_bits;
-    wide_sum_t next_generate;
-    wide_sum_t next_propagate;
-    generate_bits = lhs & rhs;
-    propagate_bits = lhs ^ rhs;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int unsigned span = 1; span < SumWidth; span = span * 2) begin
-      next_generate  = generate_bits;
-      next_propagate = propagate_bits;
-      for (int unsigned index = span; index < SumWidth; index++) begin
-        next_generate[index] = generate_bits[index]
-            | (propagate_bits[index] & generate_bits[index-span]);
-        next_propagate[index] = propagate_bits[index] & propagate_bits[index-span];
-      end
-      generate_bits  = next_generate;
-      propagate_bits = next_propagate;
-    end
-    return (lhs ^ rhs) ^ {generate_bits[SumWidth-2:0], carry_in};
-  endfunction
-
-  function automatic coef_t add_mod(coef_t a, coef_t b, coef_t p);
-    coef_t     sum;
-    wide_sum_t sum_bits;
-    wide_sum_t carry_bits;
-    wide_sum_t reduced;
-    sum = coef_t'(fast_add(wide_sum_t'(a), wide_sum_t'(b), 1'b0));
-    sum_bits = wide_sum_t'(a) ^ wide_sum_t'(b) ^ ~wide_sum_t'(p);
-    carry_bits = (wide_sum_t'(a) & wide_sum_t'(b)) | ((wide_sum_t'(a) | wide_sum_t'(b)) & ~wide_sum_t'(p));
-    reduced = fast_add(sum_bits, carry_bits << 1, 1'b1);
-    return reduced[CoefWidth] ? sum : coef_t'(reduced);
-  endfunction
-
   // LANE MODULUS
   // Each lane keeps its own copies of the group's modulus, one for the
   // adders and one for the multiplier, because the group copy alone cannot
@@ -102,7 +62,7 @@ module ond_chk_horner
   // stage only the load of three more flops. The copies have no reset or
   // enable, which leaves synthesis free to size them.
   always_ff @(posedge clk_i) begin
-    sum_q    <= mul_operand(add_mod(head_live ? head_value : '0, pop_i ? coef_i : '0, add_p_q));
+    sum_q <= mul_operand(coef_add_mod(head_live ? head_value : '0, pop_i ? coef_i : '0, add_p_q));
     factor_q <= mul_operand(factor_i);
   end
 
@@ -174,7 +134,7 @@ module ond_chk_horner
   coef_t lane_acc_q;
   coef_t lane_acc_next;
 
-  assign lane_acc_next = add_mod(lane_acc_q, product, add_p_q);
+  assign lane_acc_next = coef_add_mod(lane_acc_q, product, add_p_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -24,59 +24,6 @@ module ond_chk_shadow
     output logic     busy_o
 );
 
-  // MODULAR ADDERS
-  // Both candidates are formed in parallel on Kogge-Stone carry networks,
-  // with the three-operand sums in carry-save form. Synthesis otherwise
-  // shared one ripple adder between ADD and MAC behind the operation decode.
-  typedef logic [CoefWidth:0] wide_sum_t;
-  localparam int unsigned SumWidth = $bits(wide_sum_t);
-
-  function automatic wide_sum_t fast_add(wide_sum_t lhs, wide_sum_t rhs, logic carry_in);
-    wide_sum_t generate_bits;
-    wide_sum_t propagate_bits;
-    wide_sum_t next_generate;
-    wide_sum_t next_propagate;
-    generate_bits = lhs & rhs;
-    propagate_bits = lhs ^ rhs;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int unsigned span = 1; span < SumWidth; span = span * 2) begin
-      next_generate  = generate_bits;
-      next_propagate = propagate_bits;
-      for (int unsigned index = span; index < SumWidth; index++) begin
-        next_generate[index] = generate_bits[index]
-            | (propagate_bits[index] & generate_bits[index-span]);
-        next_propagate[index] = propagate_bits[index] & propagate_bits[index-span];
-      end
-      generate_bits  = next_generate;
-      propagate_bits = next_propagate;
-    end
-    return (lhs ^ rhs) ^ {generate_bits[SumWidth-2:0], carry_in};
-  endfunction
-
-  function automatic wide_sum_t add_three(wide_sum_t first, wide_sum_t second, wide_sum_t third);
-    wide_sum_t sum_bits;
-    wide_sum_t carry_bits;
-    sum_bits   = first ^ second ^ third;
-    carry_bits = (first & second) | (first & third) | (second & third);
-    return fast_add(sum_bits, carry_bits << 1, 1'b1);
-  endfunction
-
-  function automatic coef_t add_mod(coef_t a, coef_t b, coef_t p);
-    coef_t     sum;
-    wide_sum_t reduced;
-    sum = coef_t'(fast_add(wide_sum_t'(a), wide_sum_t'(b), 1'b0));
-    reduced = add_three(wide_sum_t'(a), wide_sum_t'(b), ~wide_sum_t'(p));
-    return reduced[CoefWidth] ? sum : coef_t'(reduced);
-  endfunction
-
-  function automatic coef_t sub_mod(coef_t a, coef_t b, coef_t p);
-    wide_sum_t difference;
-    coef_t     corrected;
-    difference = fast_add(wide_sum_t'(a), ~wide_sum_t'(b), 1'b1);
-    corrected  = coef_t'(add_three(wide_sum_t'(a), ~wide_sum_t'(b), wide_sum_t'(p)));
-    return difference[CoefWidth] ? corrected : coef_t'(difference);
-  endfunction
-
   localparam int unsigned SlotSpace = 1 << SlotIdWidth;
 
   // SHADOWS
@@ -206,9 +153,9 @@ module ond_chk_shadow
 
   // The result is picked by the decoded operation registers, so that the
   // adders start straight from their operand registers.
-  assign sum_result        = add_mod(alu_a_q, alu_b_q, p_i);
-  assign difference_result = sub_mod(alu_a_q, alu_b_q, p_i);
-  assign mac_result        = add_mod(alu_d_q, product, p_i);
+  assign sum_result        = coef_add_mod(alu_a_q, alu_b_q, p_i);
+  assign difference_result = coef_sub_mod(alu_a_q, alu_b_q, p_i);
+  assign mac_result        = coef_add_mod(alu_d_q, product, p_i);
 
   always_comb begin
     if (alu_op_q == ChkMul || alu_op_q == ChkMac) begin

@@ -140,6 +140,61 @@ package ond_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // MODULAR ADD AND SUBTRACT
+  // Both candidates are formed in parallel, the three-operand sums in
+  // carry-save form, and every carry network is written out as a Kogge-Stone
+  // tree, because synthesis built ripple chains for these that missed the clock.
+  typedef logic [CoefWidth:0] coef_sum_t;
+
+  function automatic coef_sum_t coef_prefix_add(coef_sum_t lhs, coef_sum_t rhs, logic carry_in);
+    localparam int unsigned SumWidth = $bits(coef_sum_t);
+    coef_sum_t generate_bits;
+    coef_sum_t propagate_bits;
+    coef_sum_t next_generate;
+    coef_sum_t next_propagate;
+    generate_bits = lhs & rhs;
+    propagate_bits = lhs ^ rhs;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int unsigned span = 1; span < SumWidth; span = span * 2) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int unsigned index = span; index < SumWidth; index++) begin
+        next_generate[index] = generate_bits[index]
+            | (propagate_bits[index] & generate_bits[index-span]);
+        next_propagate[index] = propagate_bits[index] & propagate_bits[index-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return (lhs ^ rhs) ^ {generate_bits[SumWidth-2:0], carry_in};
+  endfunction
+
+  // first + second + third + 1
+  function automatic coef_sum_t coef_add_three(coef_sum_t first, coef_sum_t second,
+                                               coef_sum_t third);
+    coef_sum_t sum_bits;
+    coef_sum_t carry_bits;
+    sum_bits   = first ^ second ^ third;
+    carry_bits = (first & second) | (first & third) | (second & third);
+    return coef_prefix_add(sum_bits, carry_bits << 1, 1'b1);
+  endfunction
+
+  function automatic coef_t coef_add_mod(coef_t a, coef_t b, coef_t p);
+    coef_t     sum;
+    coef_sum_t reduced;
+    sum = coef_t'(coef_prefix_add(coef_sum_t'(a), coef_sum_t'(b), 1'b0));
+    reduced = coef_add_three(coef_sum_t'(a), coef_sum_t'(b), ~coef_sum_t'(p));
+    return reduced[CoefWidth] ? sum : coef_t'(reduced);
+  endfunction
+
+  function automatic coef_t coef_sub_mod(coef_t a, coef_t b, coef_t p);
+    coef_sum_t difference;
+    coef_t     corrected;
+    difference = coef_prefix_add(coef_sum_t'(a), ~coef_sum_t'(b), 1'b1);
+    corrected  = coef_t'(coef_add_three(coef_sum_t'(a), ~coef_sum_t'(b), coef_sum_t'(p)));
+    return difference[CoefWidth] ? corrected : coef_t'(difference);
+  endfunction
+
   // Every coefficient on an internal path carries its residue mod 127 and a
   // poison bit set by any detector that touched it
   typedef struct packed {
@@ -358,9 +413,9 @@ package ond_pkg;
     xfer_kind_e        kind;
     logic [2:0]        command;  // index of the command in its job
     addr_t             addr;
-    logic [5:0]        width;  // bits per coefficient, 32 for PARAM
-    logic [PosWidth:0] count;  // coefficients, n or 4
-    coef_t             p;      // loads stop at a coefficient not below p
+    logic [5:0]        width;    // bits per coefficient, 32 for PARAM
+    logic [PosWidth:0] count;    // coefficients, n or 4
+    coef_t             p;        // loads stop at a coefficient not below p
   } xfer_req_t;
 
   typedef enum logic [2:0] {
@@ -374,19 +429,19 @@ package ond_pkg;
 
   // FAULT CHECKER COMMANDS (sequencer to checker)
   typedef enum logic [3:0] {
-    ChkStart          = 4'd0,  // draw t and read r for the job's set
-    ChkEval           = 4'd1,  // shadow[a] = value at r of a COEF stream on port
-    ChkCapture        = 4'd2,  // shadow[a] = position brv(t) of an NTT stream on port
-    ChkCopy           = 4'd3,  // shadow[dst] = shadow[a]
-    ChkMul            = 4'd4,  // shadow[dst] = shadow[a] * shadow[b]
-    ChkMac            = 4'd5,  // shadow[dst] = shadow[dst] + shadow[a] * shadow[b]
-    ChkAdd            = 4'd6,  // shadow[dst] = shadow[a] + shadow[b]
-    ChkSub            = 4'd7,  // shadow[dst] = shadow[a] - shadow[b]
-    ChkCompareEval    = 4'd8,  // value at r of a COEF stream on port == shadow[a]
-    ChkCompareCapture = 4'd9,  // position brv(t) of an NTT stream on port == shadow[a]
-    ChkEnd            = 4'd10, // job over, forget every shadow
-    ChkStoreEval      = 4'd11, // value at r of a converted COEF stream == shadow[a] * R^-1
-    ChkStoreCapture   = 4'd12  // position brv(t) of a converted NTT stream == shadow[a] * R^-1
+    ChkStart          = 4'd0,   // draw t and read r for the job's set
+    ChkEval           = 4'd1,   // shadow[a] = value at r of a COEF stream on port
+    ChkCapture        = 4'd2,   // shadow[a] = position brv(t) of an NTT stream on port
+    ChkCopy           = 4'd3,   // shadow[dst] = shadow[a]
+    ChkMul            = 4'd4,   // shadow[dst] = shadow[a] * shadow[b]
+    ChkMac            = 4'd5,   // shadow[dst] = shadow[dst] + shadow[a] * shadow[b]
+    ChkAdd            = 4'd6,   // shadow[dst] = shadow[a] + shadow[b]
+    ChkSub            = 4'd7,   // shadow[dst] = shadow[a] - shadow[b]
+    ChkCompareEval    = 4'd8,   // value at r of a COEF stream on port == shadow[a]
+    ChkCompareCapture = 4'd9,   // position brv(t) of an NTT stream on port == shadow[a]
+    ChkEnd            = 4'd10,  // job over, forget every shadow
+    ChkStoreEval      = 4'd11,  // value at r of a converted COEF stream == shadow[a] * R^-1
+    ChkStoreCapture   = 4'd12   // position brv(t) of a converted NTT stream == shadow[a] * R^-1
   } chk_op_e;
 
   typedef enum logic {
@@ -425,7 +480,7 @@ package ond_pkg;
   // Staging beats of one STORE of n coefficients at width bits from a byte
   // offset within a beat
   function automatic logic [StagingAddrWidth-1:0] store_beats(logic [LogBeatBytes-1:0] offset,
-                                                               logic [5:0] width, log_n_t log_n);
+                                                              logic [5:0] width, log_n_t log_n);
     logic [PosWidth+6:0] bytes;
     bytes = (PosWidth + 7)'(width) << (log_n - log_n_t'(3));
     return StagingAddrWidth'((bytes + (PosWidth + 7)'(offset) + (PosWidth + 7)'(AxiStrbWidth - 1))
