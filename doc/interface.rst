@@ -266,6 +266,7 @@ code   name             cause
 0x0A   FETCH_SLVERR     SLVERR on the descriptor fetch; the ring halts
 0x0B   FETCH_DECERR     DECERR on the descriptor fetch; the ring halts
 0x0C   PARAM_CHECK      a PARAM block failed its checks
+0x0D   FETCH_FAULT      the same descriptor failed its fetch checks twice
 =====  ===============  ==========================================================
 
 =====  ===============  ==========================================================
@@ -334,16 +335,23 @@ write response of the commit has arrived.
   is still charged to the job, which ends with FAULT and PARTIAL set.
 - Single errors corrected in staging are not counted in the record's ECC
   field or in ``ECC_COUNT``.
-- A completion record whose AW fails its copy compare is not sent. It is
-  treated as a record write that failed with SLVERR (``FATAL_RECORD0-3``,
-  ``IRQ_STATUS.FATAL``).
+- A completion record whose AW fails its copy compare before AWVALID rises
+  is not sent. Its address and length are formed again from the ring
+  manager's values and the record is sent once more. If the compare fails
+  while AWVALID is held, the burst is finished with every strobe low and the
+  record is sent once more in the same way. Each such detection increments
+  ``IDLE_FAULT_COUNT``. Only when the second attempt fails its compare too is
+  the record treated as a record write that failed with SLVERR
+  (``FATAL_RECORD0-3``, ``IRQ_STATUS.FATAL``).
 - When the DMA finds its two copies of an outstanding-transaction or beat
-  count in disagreement, it reports the detection, then takes and drops every
-  read beat and write response until the manager port has been quiet for 32
-  cycles, and starts its counts again. A VALID output still held at that
-  point is withdrawn, which the AXI4 protocol does not allow; this follows
-  only a detected fault, and the attached interconnect should then be reset
-  with the engine.
+  count in disagreement, it reports the detection and issues no new AR or
+  AW. An AWVALID, ARVALID or WVALID already high stays high with its payload
+  unchanged until its handshake, however long the subordinate holds READY
+  low. Every AW that has been accepted still gets exactly AWLEN + 1 W beats,
+  with every strobe low from the detection on. Read beats and write
+  responses are taken and dropped. Once no VALID is held, the DMA waits
+  until the manager port has been quiet for 32 cycles and then starts its
+  counts again. A VALID output is never withdrawn.
 
 Progress and faults outside a job
 ---------------------------------
@@ -366,6 +374,26 @@ no job's data, for example between jobs, increments ``IDLE_FAULT_COUNT`` and
 fails no job. The ring manager also keeps parity over each word of a fetched
 descriptor while it waits, and a parity mismatch discards and refetches the
 descriptor in the same way. ``IDLE_FAULT_COUNT`` saturates at 0xFFFFFFFF.
+
+A descriptor is fetched at most twice. When its second fetch also fails
+(a detection in the fetch or unpack, or a parity mismatch while it waits),
+the ring gets a record with ERROR FETCH_FAULT, DETECTOR naming the detector
+of the second failure, and the index and TAG as fetched. Like the other
+fetch error records it is written at the next job boundary, and
+``RING_CONS`` advances past the descriptor when its write response arrives.
+A ring with ``HALT_ON_ERROR`` set then halts; a ring without it goes on with
+its next descriptor. The other rings are served as usual throughout. Each
+failed fetch still increments ``IDLE_FAULT_COUNT``.
+
+The job hand-over from the ring manager to the sequencer is covered by
+parity in every cycle, from the prefetch buffer to the register that the
+sequencer reads. A mismatch found before the job has started discards the
+job, which counts as a failed fetch of its descriptor (so it is fetched
+again, at most twice in all). A mismatch in the fields that the ring
+manager holds for the record while the job runs (ring, index, TAG and
+attempt) ends the job with FAULT and detector 5, and its record still
+goes to the right ring with the right index and TAG. A job is never run
+from a flipped hand-over.
 
 ``WATCHDOG.LIMIT`` holds any value written, 0 included; the engine uses 1 in
 place of 0.

@@ -42,7 +42,8 @@ package ond_tb_pkg;
     ErrFault       = 'h09,
     ErrFetchSlverr = 'h0A,
     ErrFetchDecerr = 'h0B,
-    ErrParamCheck  = 'h0C
+    ErrParamCheck  = 'h0C,
+    ErrFetchFault  = 'h0D
   } error_e;
 
   typedef enum int unsigned {

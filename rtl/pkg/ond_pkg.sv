@@ -285,7 +285,8 @@ package ond_pkg;
     ErrFault       = 8'h09,
     ErrFetchSlvErr = 8'h0a,
     ErrFetchDecErr = 8'h0b,
-    ErrParamCheck  = 8'h0c
+    ErrParamCheck  = 8'h0c,
+    ErrFetchFault  = 8'h0d
   } error_e;
 
   typedef enum logic [3:0] {

@@ -217,6 +217,7 @@ struct ond_record {
 #define OND_ERR_FETCH_SLVERR       0x0Au
 #define OND_ERR_FETCH_DECERR       0x0Bu
 #define OND_ERR_PARAM_CHECK        0x0Cu
+#define OND_ERR_FETCH_FAULT        0x0Du
 
 /* DETECTOR CODES */
 #define OND_DET_NONE               0u
