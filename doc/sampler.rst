@@ -1,0 +1,341 @@
+Masked sampler
+==============
+
+The masked sampler turns a hash stream (the output of a PRF such as SHAKE256
+over a seed and a nonce) into the secret and noise polynomials of a lattice
+scheme by the centered binomial distribution. It never holds an unmasked input
+bit or output coefficient. The stream arrives as two Boolean shares and each
+coefficient leaves as two arithmetic shares mod q. It is a block of its own,
+with its own top ``ond_smp_top``, package ``ond_smp_pkg`` and file list
+``rtl/ond_sampler.f``. It shares the engine's house style and common leaf
+modules and instantiates none of the engine's units.
+
+Function
+--------
+
+For a polynomial with parameters (n, eta, q), coefficient i is
+
+.. code-block:: none
+
+   c[i] = (sum of stream bits 2i*eta .. 2i*eta+eta-1)
+        - (sum of stream bits 2i*eta+eta .. 2i*eta+2*eta-1)   mod q, in [0, q)
+
+where stream bit 8k+m is bit m of stream byte k. A 64-bit beat carries stream
+bytes 8j to 8j+7, byte 8j in bits 7:0. The stream bit is the XOR of the same
+bit of ``in_share0_i`` and ``in_share1_i``. This is the bit order of
+SamplePolyCBD in FIPS 203. One polynomial takes exactly 2*eta*n/64 beats.
+
+===========  ================================================
+parameter    values
+===========  ================================================
+n            256, 512, 1024
+eta          2, 3
+q            odd, 17 <= q < 2^31, not necessarily prime
+===========  ================================================
+
+The output shares of coefficient i satisfy (c0 + c1) mod q = c[i], and each
+share lies in [0, q).
+
+Ports
+-----
+
+One clock domain (``clk_i``) with one asynchronous active-low reset
+(``rst_ni``). While ``rst_ni`` is low every valid and ready output, and
+``irq_o``, is low, so no port accepts a transfer while the block is in reset.
+
+=======================  =====  ================================================
+port                     dir    description
+=======================  =====  ================================================
+``clk_i``                in     clock, 400 MHz target
+``rst_ni``               in     asynchronous reset, active low
+``s_axil_*``             --     AXI4-Lite subordinate, 8-bit address, 32-bit data
+``in_valid_i``           in     stream beat valid
+``in_ready_o``           out    stream beat taken
+``in_share0_i[63:0]``    in     stream beat, Boolean share 0
+``in_share1_i[63:0]``    in     stream beat, Boolean share 1
+``in_last_i``            in     final beat of a polynomial's stream
+``out_valid_o``          out    coefficient valid
+``out_ready_i``          in     coefficient taken
+``out_share0_o[31:0]``   out    coefficient, arithmetic share 0, in [0, q)
+``out_share1_o[31:0]``   out    coefficient, arithmetic share 1, in [0, q)
+``out_last_o``           out    beat n of a polynomial, or its closing beat
+``out_error_o``          out    the beat belongs to a polynomial that ended in error
+``entropy_valid_i``      in     entropy word valid
+``entropy_ready_o``      out    entropy word taken
+``entropy_data_i[31:0]`` in     entropy word
+``irq_o``                out    level interrupt
+=======================  =====  ================================================
+
+The AXI4-Lite port takes one write and one read at a time, and its address and
+data channels may arrive in any order. Every handshake on the stream and
+entropy ports follows the valid/ready rules of AXI4-Stream: a beat offered on
+``out_valid_o`` stays, unchanged, until it is taken.
+
+Registers
+---------
+
+All registers are 32 bits wide. Reads of unmapped offsets return 0 with OKAY,
+and writes to them are ignored. Partial writes update only the enabled bytes.
+
+=======  ============  ======  ==========  ====================================================
+offset   name          access  reset       fields
+=======  ============  ======  ==========  ====================================================
+0x00     ID            RO      0x4F4E534D  constant
+0x04     CTRL          RW      0           [0] ENABLE, [1] ABORT (write 1, reads 0)
+0x08     CONFIG        RW      0x00000802  [1:0] ETA, [11:8] LOG2N
+0x0C     MODULUS       RW      0x00000D01  [31:0] q
+0x10     STATUS        RO      0           [0] BUSY, [1] READY, [6:4] LAST_ERROR
+0x14     POLY_COUNT    RO      0           polynomials ended on the output, free running
+0x18     ERROR_COUNT   RO      0           errors, free running
+0x1C     IRQ_STATUS    W1C     0           [0] DONE, [1] ERROR
+0x20     IRQ_ENABLE    RW      0           same bits as IRQ_STATUS
+=======  ============  ======  ==========  ====================================================
+
+CONFIG resets to eta 2 and n = 256. Its other bits read 0.
+
+``STATUS.BUSY`` is set while a polynomial has started and its last beat has
+not been taken, while input beats are being dropped, and while any beat is on
+its way to the output. ``STATUS.READY`` is set while ENABLE is set and the
+mask generator is seeded and its FIFOs are filled, so a first input beat can
+be taken. ``LAST_ERROR`` holds the code of the most recent error (below), and
+an accepted ENABLE clears it.
+
+``POLY_COUNT`` counts every beat with ``out_last_o`` that is taken, with or
+without ``out_error_o``. ``ERROR_COUNT`` counts every error: a refused
+configuration, and every polynomial whose last beat carries ``out_error_o``.
+``IRQ_STATUS.DONE`` is set when a beat with ``out_last_o`` is taken, and
+``IRQ_STATUS.ERROR`` on every error. ``irq_o`` is the OR of the
+``IRQ_STATUS`` bits enabled in ``IRQ_ENABLE``.
+
+====  ======  ==========================================================
+code  name    cause
+====  ======  ==========================================================
+0     NONE
+1     CONFIG  ENABLE written with a configuration out of range
+2     SHORT   ``in_last_i`` before the polynomial's last beat
+3     LONG    no ``in_last_i`` on the polynomial's last beat
+4     ABORT   the polynomial was ended by ABORT
+====  ======  ==========================================================
+
+Operation
+---------
+
+Software writes CONFIG and MODULUS, then sets ``CTRL.ENABLE``. The write is
+checked: ETA must be 2 or 3, LOG2N 8 to 10, and q odd with 17 <= q < 2^31.
+When the check passes, ENABLE is set, the uniform source's FIFOs are flushed,
+and the mask generator is seeded from the entropy port and the FIFOs refilled
+before the first input beat is taken, so no value drawn for another modulus is
+ever used. ``STATUS.READY`` rises when that is done.
+
+While ENABLE is set each input packet, up to and including the beat with
+``in_last_i``, is one polynomial, and polynomials run back to back. The first
+beat of a packet is taken only while ENABLE and READY are set. Every
+polynomial gives exactly n output beats, the last with ``out_last_o``, unless
+it is aborted. Each polynomial takes a new seed of five entropy words, held
+ahead during the previous one. If the entropy port is not valid, the sampler
+waits; it never runs on stale, reused or missing randomness.
+
+Where requests meet, the outcome is as follows.
+
+==================================================  ==========================================================
+case                                                outcome
+==================================================  ==========================================================
+ENABLE written with a configuration out of range    ENABLE stays clear, LAST_ERROR is CONFIG, ERROR_COUNT
+                                                    and IRQ_STATUS.ERROR are set, the write completes OKAY
+CONFIG or MODULUS written while ENABLE is set or    SLVERR, no change
+the block is busy
+ENABLE set by a write while ENABLE is clear and     SLVERR, no change
+the block is busy
+ENABLE written 1 while it is already set            no effect, OKAY
+``in_last_i`` before the polynomial's last beat     every coefficient whose 2*eta bits all arrived goes out
+                                                    as usual; the remaining coefficients go out with zero
+                                                    shares and ``out_error_o``, so the output still has n
+                                                    beats; LAST_ERROR SHORT, ERROR_COUNT, IRQ_STATUS.ERROR
+no ``in_last_i`` on the polynomial's last beat      the n coefficients go out, beat n carries
+                                                    ``out_error_o``, and input beats are taken and dropped up
+                                                    to and including the next ``in_last_i``; LAST_ERROR LONG
+ABORT                                               ENABLE is cleared and no new packet is started. Every
+                                                    polynomial that has started and whose beat n has not been
+                                                    taken ends with one beat of zero shares, ``out_last_o``
+                                                    and ``out_error_o``, after the beat already offered, if
+                                                    any, has been taken. Its other coefficients in flight are
+                                                    dropped and their registers zeroed. If the current input
+                                                    packet has not ended, the rest of it is taken and dropped.
+                                                    LAST_ERROR ABORT, counted once per ended polynomial
+ABORT and ENABLE written 1 in the same write        as ABORT
+ENABLE cleared while busy                           takes effect after the current polynomial
+entropy port idle                                   the sampler waits
+==================================================  ==========================================================
+
+When ENABLE is clear and the block is not busy, the mask generator's state
+and the FIFOs are cleared. A share register whose stage holds no valid
+coefficient loads zero, so no share or mask outlives its polynomial in the
+block.
+
+Performance
+-----------
+
+With input valid, output ready and entropy valid in every cycle, polynomials
+run back to back at one coefficient a cycle. From one polynomial's first input
+beat to the next polynomial's first input beat takes at most n + 32 cycles,
+for every allowed q and eta (target S1).
+
+Datapath
+--------
+
+A coefficient passes five units, one coefficient a cycle once the pipeline is
+full. Two polynomials can be in flight at once, so every stage carries a
+public control word (``smp_ctrl_t``: valid, polynomial tag, last, error kind,
+zero) and every decision follows it. The whole pipeline advances in step on
+one enable. It stops while the output buffer is full or while a stage that
+holds a coefficient lacks its randomness.
+
+===================  ====================  ==============================================================
+unit                 module                function
+===================  ====================  ==============================================================
+registers            ``ond_smp_regs``      AXI4-Lite registers, configuration check, k and m, status,
+                                           counters, interrupt
+mask generator       ``ond_smp_prng``      four Trivium instances, 64 bits a cycle each, reseeded from
+                                           the entropy port for every polynomial
+uniform source       ``ond_smp_uniform``   values uniform mod q for three converter lanes, eight fresh
+                                           bits a coefficient, their FIFOs
+unpacker             ``ond_smp_unpack``    one gearbox per share from 64-bit beats to 2*eta-bit groups,
+                                           packet length check, input drop
+masked adder         ``ond_smp_popcount``  y = HW(a) + 3 - HW(b) as three Boolean-shared bits, from
+                                           first-order DOM AND gadgets (``ond_smp_and``)
+converter            ``ond_smp_b2a``       Boolean to arithmetic mod q of each bit of y, weighted
+                                           modular sums, the -3 offset
+top                  ``ond_smp_top``       pipeline enable, output buffer, closing beats, zeroization
+===================  ====================  ==============================================================
+
+The adder always takes three a bits and three b bits. At eta 2 the third bit of
+a and of b is zero in both shares. The b bits are complemented in share 0 only,
+so y = HW(a) + 3 - HW(b) lies in [0, 6] for both eta, and the converter
+subtracts 3.
+
+For each bit y_j of y, held as b0 (share 0) and b1 (share 1), and a fresh
+r_j uniform mod q, the converter forms z_j = (b1 - r_j) mod q from registered
+b1 and r_j, and registers it. Then A0_j = b0 ? (1 - z_j) mod q : z_j and
+A1_j = b0 ? (q - r_j) mod q : r_j, so A0_j + A1_j = y_j mod q. The output
+shares are c0 = (A0_0 + 2 A0_1 + 4 A0_2 - 3) mod q and
+c1 = (A1_0 + 2 A1_1 + 4 A1_2) mod q.
+
+A value uniform mod q is made from a (k+2)-bit candidate x, where k is the bit
+length of q. The candidate is accepted when x < m*q, with
+m = floor(2^(k+2) / q) in 4 to 7, and reduced by conditional subtraction of 4q,
+2q and q. Each lane takes two candidates a cycle.
+
+Masking rules
+-------------
+
+These rules hold for every register and every combinational cone up to a
+register:
+
+* No register, wire or bus carries both shares of one value, at the same time
+  or one after the other. Share 0 and share 1 live in separate registers and
+  on separate ports from input to output.
+* The two shares of one value meet only inside a gadget, after fresh
+  randomness has been added and registered.
+* A fresh random bit or value is used for one gadget or one conversion only.
+* Control (counters, valid, last, error) is public and depends on no share.
+
+Unit interfaces
+---------------
+
+Every unit has ``clk_i`` and ``rst_ni``. Share 0 and share 1 always travel on
+ports of their own. The datapath units take ``advance_i``, the pipeline
+enable, and hold their registers while it is low.
+
+``ond_smp_regs``
+
+====================  =====  ==========================================================
+port                  dir    description
+====================  =====  ==========================================================
+``s_axil_*``          --     the block's AXI4-Lite port
+``cfg_o``             out    ``smp_cfg_t``, valid from ``start_o`` until ENABLE is clear
+``enable_o``          out    CTRL.ENABLE
+``start_o``           out    one-cycle pulse: ENABLE accepted, ``cfg_o`` holds k and m
+``abort_o``           out    one-cycle pulse: ABORT written
+``busy_i``            in     STATUS.BUSY
+``ready_i``           in     generator seeded and FIFOs filled since the last start
+``event_i``           in     ``smp_event_t``, one polynomial end a cycle at most
+``irq_o``             out    interrupt
+====================  =====  ==========================================================
+
+``ond_smp_prng``
+
+====================  =====  ==========================================================
+port                  dir    description
+====================  =====  ==========================================================
+``clear_i``           in     zero every state bit and drop the held seed
+``reseed_i``          in     one-cycle pulse: reseed from the held seed words
+``entropy_*``         --     the block's entropy port
+``stream_valid_o``    out    256 keystream bits valid
+``stream_ready_i``    in     keystream bits taken
+``stream_o[255:0]``   out    keystream bits of the four instances
+====================  =====  ==========================================================
+
+``ond_smp_uniform``
+
+======================  =====  ========================================================
+port                    dir    description
+======================  =====  ========================================================
+``flush_i``             in     empty every FIFO
+``cfg_i``               in     ``smp_cfg_t`` (q, k, m)
+``stream_*``            --     from the mask generator
+``r_valid_o[2:0]``      out    lane j holds a value
+``r_pop_i[2:0]``        in     lane j's value taken
+``r_o[2:0]``            out    one ``coef_t`` per lane, uniform mod q
+``fresh_valid_o``       out    eight fresh bits held
+``fresh_pop_i``         in     fresh bits taken
+``fresh_o[7:0]``        out    fresh bits
+``filled_o``            out    every FIFO is at its start level
+======================  =====  ========================================================
+
+``ond_smp_unpack``
+
+======================  =====  ========================================================
+port                    dir    description
+======================  =====  ========================================================
+``cfg_i``               in     ``smp_cfg_t`` (eta, log2 n)
+``start_allowed_i``     in     a packet's first beat may be taken
+``abort_i``             in     ABORT pulse
+``in_*``                --     the block's stream input
+``advance_i``           in     pipeline enable
+``ctrl_o``              out    ``smp_ctrl_t`` of the group
+``group0_o``            out    ``smp_group_t``, share 0
+``group1_o``            out    ``smp_group_t``, share 1
+``poly_start_o``        out    one-cycle pulse: a packet's first beat taken
+``busy_o``              out    a packet is being unpacked or dropped
+======================  =====  ========================================================
+
+``ond_smp_popcount``
+
+======================  =====  ========================================================
+port                    dir    description
+======================  =====  ========================================================
+``advance_i``           in     pipeline enable
+``ctrl_i``, ``ctrl_o``  --     control in and out
+``group0_i``            in     share 0 of a and b
+``group1_i``            in     share 1 of a and b
+``fresh_i[7:0]``        in     fresh bits, taken when ``ctrl_i`` is valid and the
+                               pipeline advances
+``y0_o[2:0]``           out    y, share 0
+``y1_o[2:0]``           out    y, share 1
+======================  =====  ========================================================
+
+``ond_smp_b2a``
+
+======================  =====  ========================================================
+port                    dir    description
+======================  =====  ========================================================
+``advance_i``           in     pipeline enable
+``cfg_i``               in     ``smp_cfg_t`` (q)
+``ctrl_i``, ``ctrl_o``  --     control in and out
+``y0_i[2:0]``           in     y, share 0
+``y1_i[2:0]``           in     y, share 1
+``r_i[2:0]``            in     one value uniform mod q per lane, taken when ``ctrl_i``
+                               is valid and the pipeline advances
+``c0_o``                out    ``coef_t``, share 0
+``c1_o``                out    ``coef_t``, share 1
+======================  =====  ========================================================
