@@ -43,28 +43,28 @@ One clock domain (``clk_i``) with one asynchronous active-low reset
 (``rst_ni``). While ``rst_ni`` is low every valid and ready output, and
 ``irq_o``, is low, so no port accepts a transfer while the block is in reset.
 
-=======================  =====  ================================================
-port                     dir    description
-=======================  =====  ================================================
-``clk_i``                in     clock, 400 MHz target
-``rst_ni``               in     asynchronous reset, active low
-``s_axil_*``             --     AXI4-Lite subordinate, 8-bit address, 32-bit data
-``in_valid_i``           in     stream beat valid
-``in_ready_o``           out    stream beat taken
-``in_share0_i[63:0]``    in     stream beat, Boolean share 0
-``in_share1_i[63:0]``    in     stream beat, Boolean share 1
-``in_last_i``            in     final beat of a polynomial's stream
-``out_valid_o``          out    coefficient valid
-``out_ready_i``          in     coefficient taken
-``out_share0_o[31:0]``   out    coefficient, arithmetic share 0, in [0, q)
-``out_share1_o[31:0]``   out    coefficient, arithmetic share 1, in [0, q)
-``out_last_o``           out    beat n of a polynomial, or its closing beat
-``out_error_o``          out    the beat belongs to a polynomial that ended in error
-``entropy_valid_i``      in     entropy word valid
-``entropy_ready_o``      out    entropy word taken
-``entropy_data_i[31:0]`` in     entropy word
-``irq_o``                out    level interrupt
-=======================  =====  ================================================
+=========================  =====  ================================================
+port                       dir    description
+=========================  =====  ================================================
+``clk_i``                  in     clock, 400 MHz target
+``rst_ni``                 in     asynchronous reset, active low
+``s_axil_*``               --     AXI4-Lite subordinate, 8-bit address, 32-bit data
+``in_valid_i``             in     stream beat valid
+``in_ready_o``             out    stream beat taken
+``in_share0_i[63:0]``      in     stream beat, Boolean share 0
+``in_share1_i[63:0]``      in     stream beat, Boolean share 1
+``in_last_i``              in     final beat of a polynomial's stream
+``out_valid_o``            out    coefficient valid
+``out_ready_i``            in     coefficient taken
+``out_share0_o[31:0]``     out    coefficient, arithmetic share 0, in [0, q)
+``out_share1_o[31:0]``     out    coefficient, arithmetic share 1, in [0, q)
+``out_last_o``             out    beat n of a polynomial, or its closing beat
+``out_error_o``            out    the beat belongs to a polynomial that ended in error
+``entropy_valid_i``        in     entropy word valid
+``entropy_ready_o``        out    entropy word taken
+``entropy_data_i[31:0]``   in     entropy word
+``irq_o``                  out    level interrupt
+=========================  =====  ================================================
 
 The AXI4-Lite port takes one write and one read at a time, and its address and
 data channels may arrive in any order. Every handshake on the stream and
