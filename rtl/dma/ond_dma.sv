@@ -543,18 +543,21 @@ module ond_dma
   // BUS COUNT MISMATCH
   // After the two copies of a bus count or flag disagree, every R beat and B
   // response is taken and dropped, owed W beats go out without strobes and
-  // nothing new is issued. Once no beat, response or handshake has been seen
-  // for QuietCycles the counts and flags restart from zero, so a flip can
-  // never leave the DMA waiting for a beat or a response that will not come.
-  // A VALID still held at that point is dropped against the AXI rule,
-  // because the subordinate has shown it will not take it.
+  // nothing new is issued. A VALID already raised is held with its payload
+  // until its handshake, however long READY stays low. Once no VALID is held
+  // and no beat, response or handshake has been seen for QuietCycles, the
+  // counts and flags restart from zero, so a flip can never leave the DMA
+  // waiting for a beat or a response that will not come.
   logic [QuietWidth-1:0] quiet_q;
   logic                  bus_active;
+  logic                  valid_held;
 
   assign count_mismatch = read_count_mismatch || write_count_mismatch || store_fifo_error;
   assign bus_active = m_axi_rvalid_i || m_axi_bvalid_i || (m_axi_arvalid_o && m_axi_arready_i)
       || (m_axi_awvalid_o && m_axi_awready_i) || (m_axi_wvalid_o && m_axi_wready_i);
-  assign flush_clear = flush_q && !bus_active && (quiet_q == QuietWidth'(QuietCycles));
+  assign valid_held = m_axi_arvalid_o || m_axi_awvalid_o || m_axi_wvalid_o;
+  assign flush_clear = flush_q && !bus_active && !valid_held
+      && (quiet_q == QuietWidth'(QuietCycles));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,7 +569,7 @@ module ond_dma
       end else if (count_mismatch) begin
         flush_q <= 1'b1;
       end
-      if (!flush_q || bus_active || flush_clear) begin
+      if (!flush_q || bus_active || valid_held || flush_clear) begin
         quiet_q <= '0;
       end else if (quiet_q != QuietWidth'(QuietCycles)) begin
         quiet_q <= quiet_q + QuietWidth'(1);
@@ -707,6 +710,9 @@ module ond_dma
   `OND_ASSERT(StageClearOutsideCommit, stage_clear_i |-> !commit_busy)
   `OND_ASSERT(OneBurstOwner, !(load_burst_take && store_burst_take))
   `OND_ASSERT(OneBeatReader, !(write_beat_pop && check_beat_pop))
+  `OND_ASSERT(NoRestartWithValidHeld, flush_clear |-> !valid_held)
+  `OND_ASSERT(NoIssueDuringFlush, flush_q |-> !(load_burst_take || store_burst_take
+                                                || desc_req_ready_o || rec_req_ready_o))
   `OND_ASSERT_KNOWN(SequencerControlKnown, 1'b1, {xfer_req_ready_o, xfer_done_o, st_credit_o,
                                                   idle_o, err_dup_o, commit_busy_o, commit_done_o,
                                                   progress_o, bus_wait_o, desc_fault_o})

@@ -238,6 +238,8 @@ module tb_dma;
   int unsigned ready_percent_aw;
   int unsigned ready_percent_w;
   bit          w_hold;  // WREADY low while set
+  bit          aw_hold;  // AWREADY low while set
+  bit          ar_hold;  // ARREADY low while set
   bit          w_flipped;  // the W register was flipped on purpose
   int unsigned valid_percent_r;
   int unsigned valid_percent_b;
@@ -348,7 +350,7 @@ module tb_dma;
         reads_outstanding++;
         ar_count++;
       end
-      arready <= chance(ready_percent_ar);
+      arready <= !ar_hold && chance(ready_percent_ar);
 
       if (rvalid && rready) begin
         r_beats_taken++;
@@ -440,7 +442,7 @@ module tb_dma;
         aw_count++;
         aw_beats += awlen + 1;
       end
-      awready <= chance(ready_percent_aw);
+      awready <= !aw_hold && chance(ready_percent_aw);
 
       // A beat first seen two cycles after abort rose was loaded under abort
       w_new = wvalid && (!wvalid_prev || wready_prev);
@@ -1685,6 +1687,142 @@ module tb_dma;
               "load after a read count flip");
   endtask
 
+  // VALID HELD THROUGH A COUNT FLIP
+  // A count copy is flipped while the memory holds READY low for HoldCycles
+  // under a raised AWVALID or ARVALID. The VALID and its payload must stay
+  // until the handshake, the counts must not restart while it waits, no new
+  // address may go out before they restart, and an accepted AW still gets
+  // exactly AWLEN + 1 W beats.
+  localparam int unsigned HoldCycles = 200;
+
+  task automatic hold_flip_case(bit on_read);
+    xfer_status_e                    status;
+    logic                            partial;
+    logic         [             2:0] command;
+    int unsigned                     dup_before;
+    int unsigned                     address_count;
+    int unsigned                     strobed_at_flip;
+    int unsigned                     new_addresses;
+    logic         [AxiAddrWidth+7:0] held_payload;
+    bit                              held_ok;
+    bit                              restarted;
+    longint unsigned                 address;
+    coef_list_t                      coefs;
+    string                           name;
+    name = on_read ? "ARVALID held through a count flip" : "AWVALID held through a count flip";
+    dup_before = err_dup_count;
+    set_traffic(80, 6);
+    if (on_read) begin
+      address = random_address(1'b0);
+      coefs   = random_coefs(MaxN, coef_limit(20));
+      pack_into(mem, address, 20, coefs);
+      load_ready_percent = 80;
+      start_transfer(XferLoad, address, 20, MaxN, coef_limit(CoefWidth));
+      @(negedge clk);
+      while (ar_count == 0 || reads_outstanding < 1) begin
+        @(negedge clk);
+      end
+      ar_hold = 1'b1;
+      @(negedge clk);
+      while (!(arvalid && !arready)) begin
+        @(negedge clk);
+      end
+      held_payload  = {araddr, arlen};
+      address_count = ar_count;
+      flip_count = 3'(u_dma.u_read.u_queue.count_copy_q);
+      flip_count[0] = ~flip_count[0];
+      force u_dma.u_read.u_queue.count_copy_q = $bits(
+          u_dma.u_read.u_queue.count_copy_q
+      )'(flip_count);
+      #1;
+      release u_dma.u_read.u_queue.count_copy_q;
+    end else begin
+      new_job();
+      watch_reset();
+      stage_store(random_address(1'b0), 20, MaxN, 6, '1, status);
+      job_snapshot();
+      fork
+        run_commit(status, partial, command);
+        begin
+          @(negedge clk);
+          while (aw_count == 0 || writes_outstanding < 1) begin
+            @(negedge clk);
+          end
+          aw_hold = 1'b1;
+          @(negedge clk);
+          while (!(awvalid && !awready)) begin
+            @(negedge clk);
+          end
+        end
+      join_any
+      held_payload  = {awaddr, awlen};
+      address_count = aw_count;
+      flip_count = 3'(u_dma.u_write.u_response_queue.count_copy_q);
+      flip_count[0] = ~flip_count[0];
+      force u_dma.u_write.u_response_queue.count_copy_q = $bits(
+          u_dma.u_write.u_response_queue.count_copy_q
+      )'(flip_count);
+      #1;
+      release u_dma.u_write.u_response_queue.count_copy_q;
+
+      // The detection is registered at the next edge, so a beat loaded at
+      // that edge was chosen before it and may still carry strobes.
+      @(negedge clk);
+      check(u_dma.flush_q, {name, ": counts flushed a cycle after the flip"});
+      strobed_at_flip = w_strobed_beats + ((wvalid && wstrb != '0) ? 1 : 0);
+    end
+
+    // READY held low
+    held_ok   = 1'b1;
+    restarted = 1'b0;
+    repeat (HoldCycles) begin
+      @(negedge clk);
+      if (on_read) begin
+        held_ok &= arvalid && ({araddr, arlen} == held_payload);
+      end else begin
+        held_ok &= awvalid && ({awaddr, awlen} == held_payload);
+      end
+      restarted |= !u_dma.flush_q;
+    end
+    check(held_ok, {name, ": VALID and payload held while READY is low"});
+    check(!restarted, {name, ": no count restart while VALID is held"});
+    check(err_dup_count > dup_before, {name, ": duplicate detector"});
+
+    // Handshake, then nothing new until the counts restart
+    ar_hold = 1'b0;
+    aw_hold = 1'b0;
+    new_addresses = 0;
+    while (u_dma.flush_q) begin
+      @(negedge clk);
+      if (on_read) begin
+        new_addresses = ar_count - address_count;
+      end else begin
+        new_addresses = aw_count - address_count;
+      end
+    end
+    check(new_addresses == 1, $sformatf("%s: %0d addresses during the flush, the held one only",
+                                        name, new_addresses));
+    if (on_read) begin
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      wait_idle();
+      load_seen.delete();
+      set_traffic(100, 4);
+      load_case(XferLoad, address, 20, 256, coef_limit(CoefWidth), coefs, XferOk, 256,
+                {"load after ", name});
+    end else begin
+      wait fork;
+      wait_idle();
+      check(status == XferMismatch, $sformatf("%s: status %s", name, status.name()));
+      check_commit_bus(name);
+      check(w_strobed_beats <= strobed_at_flip, {name, ": no strobe after the detection"});
+      check_memory(MemoryOldOrNew, name);
+      set_traffic(100, 4);
+      store_job(1, 1'b0, {"store after ", name});
+    end
+  endtask
+
   // NO HANG AFTER ANY FLIP
   // One flip of a control register or count during a commit beside a
   // descriptor fetch and a record write. Whatever the flip does to the bus,
@@ -2389,6 +2527,8 @@ module tb_dma;
     abort_watch        = 1'b0;
     error_watch        = 1'b0;
     w_hold             = 1'b0;
+    aw_hold            = 1'b0;
+    ar_hold            = 1'b0;
     w_flipped          = 1'b0;
     aw_window_low      = '0;
     aw_window_high     = '1;
@@ -2503,6 +2643,9 @@ module tb_dma;
     idle_commit_flip_case(1'b1);
     $display("cycle %0d: read_count_flip_case()", cycle);
     read_count_flip_case();
+    $display("cycle %0d: hold_flip_case()", cycle);
+    hold_flip_case(1'b0);
+    hold_flip_case(1'b1);
     $display("cycle %0d: desc_fault_case()", cycle);
     desc_fault_case();
     monitor_progress = 1'b1;
