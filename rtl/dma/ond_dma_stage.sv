@@ -369,6 +369,19 @@ module ond_dma_stage
   logic                          beat_single;
   logic                          prefetch_error;
 
+  // The read side takes an outside clear a cycle late, to keep the abort
+  // path from the sequencer off the pointer registers. Reads run only inside
+  // a commit, which an outside clear never meets, so the cycle is not seen.
+  logic read_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_clear_q <= 1'b0;
+    end else begin
+      read_clear_q <= clear_i;
+    end
+  end
+
   assign read_ptr_mismatch = (read_ptr_q != ~read_ptr_copy_q);
   assign read_issue = read_enable_i && (read_ptr_q < write_ptr_q)
       && ((PrefetchCountWidth + 1)'(prefetch_count) + (PrefetchCountWidth + 1)'(read_pending_q)
@@ -379,7 +392,7 @@ module ond_dma_stage
       read_ptr_q      <= '0;
       read_ptr_copy_q <= '1;
       read_pending_q  <= 1'b0;
-    end else if (read_start_i || clear_i) begin
+    end else if (read_start_i || read_clear_q) begin
       read_ptr_q      <= '0;
       read_ptr_copy_q <= '1;
       read_pending_q  <= 1'b0;
@@ -398,7 +411,7 @@ module ond_dma_stage
   ) u_prefetch (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(read_start_i || clear_i),
+      .clear_i(read_start_i || read_clear_q),
       .push_i (read_pending_q),
       .data_i (read_code),
       .pop_i  (beat_pop_i),
@@ -425,7 +438,8 @@ module ond_dma_stage
   // ASSERTIONS
   `OND_ASSERT(StagingWriteInRange, write_o |-> (write_ptr_q < stage_addr_t'(StagingBeats)))
   `OND_ASSERT(StagingReadInRange, read_issue |-> (read_ptr_q < stage_addr_t'(StagingBeats)))
-  `OND_ASSERT(StagingReadBehindWrite, read_ptr_q <= write_ptr_q)
+  `OND_ASSERT(StagingReadBehindWrite, !read_clear_q |-> (read_ptr_q <= write_ptr_q))
+  `OND_ASSERT(NoReadAcrossClear, (clear_i || read_clear_q) |-> !read_enable_i)
   `OND_ASSERT(StagingRamWriteFollowsPointer, !ram_address_bad)
   `OND_ASSERT(PrefetchNoOverflow, read_pending_q |-> (!prefetch_full || beat_pop_i))
   `OND_ASSERT(PrefetchPopValid, beat_pop_i |-> !prefetch_empty)
