@@ -116,6 +116,13 @@ module ond_dma_write
   logic               aw_fire;
   logic               rec_take;
   logic               rec_busy_q;
+  logic               rec_reload;
+  logic               rec_again_q;  // record AW to be formed again
+  logic               rec_again_copy_q;  // inverted
+  logic               rec_retry_q;  // second attempt under way
+  logic               rec_held_bad_q;  // record burst sent with strobes low
+  addr_t              rec_addr_q;
+  addr_t              rec_addr_copy_q;  // inverted
   logic               aw_loaded_copy_q;  // inverted
   logic               aw_valid_copy_q;  // inverted
   logic               w_valid_copy_q;  // inverted
@@ -128,10 +135,13 @@ module ond_dma_write
   queue_count_t       response_queue_count;
 
   assign aw_free = !aw_loaded_q && !aw_valid_q;
-  assign rec_req_ready_o = active_i && !flush_i && aw_free && !response_queue_full && !rec_busy_q;
+  assign rec_req_ready_o = active_i && !flush_i && aw_free && !response_queue_full && !rec_busy_q
+      && !rec_again_q && !rec_held_bad_q;
   assign rec_take = rec_req_valid_i && rec_req_ready_o;
+  assign rec_reload = rec_again_q && active_i && !flush_i && aw_free && !response_queue_full;
   assign burst_take_o = active_i && !flush_i && !stop_i && burst_valid_i && aw_free
-      && !rec_req_valid_i && (response_queue_count < queue_count_t'(AxiMaxOutstanding - 1));
+      && !rec_req_valid_i && !rec_again_q
+      && (response_queue_count < queue_count_t'(AxiMaxOutstanding - 1));
   assign aw_fire = aw_valid_q && m_axi_awready_i;
   assign aw_mismatch = (aw_addr_q != ~aw_addr_copy_q) || (aw_len_q != ~aw_len_copy_q);
   assign aw_fail = (aw_loaded_q || aw_valid_q) && aw_mismatch && !aw_bad_q;
@@ -162,6 +172,15 @@ module ond_dma_write
         aw_command_q   <= '0;
         aw_addr_copy_q <= ~rec_req_addr_i;
         aw_len_copy_q  <= ~8'(RecordBeats - 1);
+      end else if (rec_reload) begin
+        aw_loaded_q    <= 1'b1;
+        aw_addr_q      <= rec_addr_q;
+        aw_len_q       <= 8'(RecordBeats - 1);
+        aw_kind_q      <= BurstRecord;
+        aw_kind_copy_q <= 1'b1;
+        aw_command_q   <= '0;
+        aw_addr_copy_q <= rec_addr_copy_q;
+        aw_len_copy_q  <= ~8'(RecordBeats - 1);
       end else if (burst_take_o) begin
         aw_loaded_q    <= 1'b1;
         aw_addr_q      <= burst_addr_i;
@@ -178,7 +197,7 @@ module ond_dma_write
         aw_valid_q <= 1'b0;
       end
 
-      if (rec_take || burst_take_o || aw_fire) begin
+      if (rec_take || rec_reload || burst_take_o || aw_fire) begin
         aw_bad_q <= 1'b0;
       end else if (aw_fail) begin
         aw_bad_q <= 1'b1;
@@ -186,11 +205,17 @@ module ond_dma_write
     end
   end
 
+  // The request address is kept in two copies for a second attempt, since
+  // the ring manager may change its outputs once the request is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_data_q <= '0;
+      rec_data_q      <= '0;
+      rec_addr_q      <= '0;
+      rec_addr_copy_q <= '1;
     end else if (rec_take) begin
-      rec_data_q <= rec_req_data_i;
+      rec_data_q      <= rec_req_data_i;
+      rec_addr_q      <= rec_req_addr_i;
+      rec_addr_copy_q <= ~rec_req_addr_i;
     end
   end
 
@@ -431,13 +456,19 @@ module ond_dma_write
   assign m_axi_wvalid_o = w_valid_q;
 
   // RECORDS
-  // A record whose address fails its check before AWVALID is dropped and
-  // reported as a slave error, as is one whose address or beat failed later.
+  // A record whose address fails its check is sent once more from the kept
+  // request address. Before AWVALID the AW is dropped at once, while AWVALID
+  // is held the burst goes out with strobes low and the second attempt
+  // follows its response. A second failure, or a flipped W beat, ends the
+  // record as a slave error.
   logic       rec_done_q;
   logic [1:0] rec_done_resp_q;
   logic       rec_b_fire;
   logic       rec_lost;
   logic       rec_drop;
+  logic       rec_again_early;
+  logic       rec_again_late;
+  logic       rec_again;
   logic       rec_w_bad_q;
   logic       rec_open_q;
 
@@ -447,32 +478,54 @@ module ond_dma_write
   assign rec_b_fire = b_pop && (response_queue_head.kind == BurstRecord)
       && (rec_open_q || !rec_open_copy_q);
   assign rec_lost = flush_clear_i && rec_open_q && !rec_open_copy_q;
-  assign rec_drop = aw_loaded_q && (aw_kind_q == BurstRecord) && aw_drop;
+  assign rec_again_early = aw_loaded_q && (aw_kind_q == BurstRecord) && aw_mismatch && !flush_i
+      && !rec_retry_q;
+  assign rec_again_late = rec_b_fire && response_queue_head.bad && !rec_retry_q;
+  assign rec_again = rec_again_early || rec_again_late;
+  assign rec_drop = aw_loaded_q && (aw_kind_q == BurstRecord) && aw_drop && !rec_again_early;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_busy_q      <= 1'b0;
       rec_open_q      <= 1'b0;
+      rec_again_q     <= 1'b0;
+      rec_retry_q     <= 1'b0;
+      rec_held_bad_q  <= 1'b0;
       rec_w_bad_q     <= 1'b0;
       rec_done_q      <= 1'b0;
       rec_done_resp_q <= AxiRespOkay;
     end else begin
-      if (rec_take) begin
+      if (rec_take || rec_reload) begin
         rec_busy_q <= 1'b1;
       end else if ((write_queue_pop && w_head_record) || rec_drop || flush_clear_i) begin
         rec_busy_q <= 1'b0;
       end
       if (rec_take) begin
         rec_open_q <= 1'b1;
-      end else if (rec_b_fire || rec_drop || flush_clear_i) begin
+      end else if ((rec_b_fire && !rec_again_late) || rec_drop || flush_clear_i) begin
         rec_open_q <= 1'b0;
+      end
+      if (rec_again) begin
+        rec_again_q <= 1'b1;
+      end else if (rec_reload || flush_clear_i) begin
+        rec_again_q <= 1'b0;
+      end
+      if (rec_take) begin
+        rec_retry_q <= 1'b0;
+      end else if (rec_again) begin
+        rec_retry_q <= 1'b1;
+      end
+      if (aw_fire && (aw_kind_q == BurstRecord) && (aw_bad_q || aw_mismatch)) begin
+        rec_held_bad_q <= 1'b1;
+      end else if (rec_b_fire || flush_clear_i) begin
+        rec_held_bad_q <= 1'b0;
       end
       if (rec_take) begin
         rec_w_bad_q <= 1'b0;
       end else if (w_bad && (w_kind_q == BurstRecord)) begin
         rec_w_bad_q <= 1'b1;
       end
-      rec_done_q <= rec_b_fire || rec_drop || rec_lost;
+      rec_done_q <= (rec_b_fire && !rec_again_late) || rec_drop || rec_lost;
       if (rec_b_fire) begin
         rec_done_resp_q <= (response_queue_head.bad || rec_w_bad_q) ? AxiRespSlvErr : m_axi_bresp_i;
       end else if (rec_drop || rec_lost) begin
@@ -497,25 +550,29 @@ module ond_dma_write
       w_valid_copy_q   <= 1'b1;
       rec_busy_copy_q  <= 1'b1;
       rec_open_copy_q  <= 1'b1;
+      rec_again_copy_q <= 1'b1;
     end else if (flush_clear_i) begin
       aw_loaded_copy_q <= 1'b1;
       aw_valid_copy_q  <= 1'b1;
       w_valid_copy_q   <= 1'b1;
       rec_busy_copy_q  <= 1'b1;
       rec_open_copy_q  <= 1'b1;
+      rec_again_copy_q <= 1'b1;
     end else begin
-      aw_loaded_copy_q <= !(rec_take || burst_take_o);
+      aw_loaded_copy_q <= !(rec_take || rec_reload || burst_take_o);
       aw_valid_copy_q <= !((!aw_loaded_copy_q && !aw_drop) || (!aw_valid_copy_q && !aw_fire));
       w_valid_copy_q <= !(w_load || (!w_valid_copy_q && !m_axi_wready_i));
-      rec_busy_copy_q <= !(rec_take || (!rec_busy_copy_q
-                                        && !((write_queue_pop && w_head_record) || rec_drop)));
-      rec_open_copy_q <= !(rec_take || (!rec_open_copy_q && !(rec_b_fire || rec_drop)));
+      rec_busy_copy_q <= !(rec_take || rec_reload || (!rec_busy_copy_q
+          && !((write_queue_pop && w_head_record) || rec_drop)));
+      rec_open_copy_q <= !(rec_take || (!rec_open_copy_q
+                                        && !((rec_b_fire && !rec_again_late) || rec_drop)));
+      rec_again_copy_q <= !(rec_again || (!rec_again_copy_q && !rec_reload));
     end
   end
 
   assign flag_mismatch = (aw_kind_q == aw_kind_copy_q) || (aw_loaded_q == aw_loaded_copy_q) || (aw_valid_q == aw_valid_copy_q)
       || (w_valid_q == w_valid_copy_q) || (rec_busy_q == rec_busy_copy_q)
-      || (rec_open_q == rec_open_copy_q);
+      || (rec_open_q == rec_open_copy_q) || (rec_again_q == rec_again_copy_q);
   assign queue_parity_error = (!write_queue_empty && ^write_queue_head)
       || (!response_queue_empty && ^response_queue_head);
 
@@ -548,7 +605,8 @@ module ond_dma_write
   assign progress_o = aw_fire || w_fire || b_fire;
   assign bus_wait_o = (aw_valid_q && !m_axi_awready_i) || (w_valid_q && !m_axi_wready_i)
       || !response_queue_empty;
-  assign idle_o = aw_free && write_queue_empty && response_queue_empty && !w_valid_q && !rec_busy_q;
+  assign idle_o = aw_free && write_queue_empty && response_queue_empty && !w_valid_q && !rec_busy_q
+      && !rec_again_q;
 
   // ASSERTIONS
   `OND_ASSERT_HANDSHAKE(AwStable, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awaddr_o, m_axi_awlen_o})
@@ -567,6 +625,10 @@ module ond_dma_write
   `OND_ASSERT(ResponseQueueBounded, !(response_queue_full && aw_fire))
   `OND_ASSERT(OneAwAtATime, !(aw_loaded_q && aw_valid_q))
   `OND_ASSERT(RecordRequestStable, (rec_req_valid_i && !rec_req_ready_o) |=> rec_req_valid_i)
+  `OND_ASSERT(RecordOneRetry, rec_again |-> !rec_retry_q)
+  `OND_ASSERT(RecordRetryOwnsAw, rec_reload |-> !(rec_take || burst_take_o))
+  `OND_COVER(RecordRetryEarly, rec_again_early)
+  `OND_COVER(RecordRetryLate, rec_again_late)
   `OND_ASSERT_KNOWN(WriteControlKnown, 1'b1, {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_bready_o,
                                               rec_done_o})
   `OND_ASSERT_KNOWN(WriteDataKnown, m_axi_wvalid_o, {m_axi_wdata_o, m_axi_wstrb_o})

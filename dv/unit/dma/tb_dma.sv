@@ -2162,6 +2162,138 @@ module tb_dma;
     error_ranges.delete();
   endtask
 
+  // RECORD ADDRESS RETRY
+  // The record AW address register is flipped before AWVALID rises or while
+  // the memory holds AWREADY low. The record must be sent once more at the
+  // right address and reported OKAY, with one detection per flip. With
+  // both attempts flipped it must end as a slave error that wrote nothing.
+  typedef enum int {
+    RetryLoaded,  // first attempt, before AWVALID
+    RetryHeld,    // first attempt, AWVALID held
+    RetryTwice    // both attempts, before AWVALID
+  } record_retry_e;
+
+  task automatic flip_record_aw(bit held);
+    logic [AxiAddrWidth-1:0] flipped;
+    @(negedge clk);
+    if (held) begin
+      while (!(awvalid && !awready)) begin
+        @(negedge clk);
+      end
+    end else begin
+      while (!(u_dma.u_write.aw_loaded_q && u_dma.u_write.aw_kind_q == 1'b0)) begin
+        @(negedge clk);
+      end
+    end
+    flipped = u_dma.u_write.aw_addr_q;
+    flipped[13] = ~flipped[13];
+    force u_dma.u_write.aw_addr_q = flipped;
+    #1;
+    release u_dma.u_write.aw_addr_q;
+  endtask
+
+  task automatic record_retry_case(record_retry_e which);
+    longint unsigned address;
+    record_t         record;
+    byte unsigned    guard_before[longint unsigned];
+    bit              ok;
+    bit              expect_ok;
+    int unsigned     dup_before;
+    int unsigned     aw_before;
+    int unsigned     w_before;
+    int unsigned     strobed_before;
+    int unsigned     done_count;
+    string           name;
+    name      = $sformatf("record retry %s", which.name());
+    expect_ok = (which != RetryTwice);
+    set_traffic(100, 4);
+    address = random_address(1'b0) & ~longint'(RecordBytes - 1);
+    for (int unsigned word = 0; word < 4; word++) begin
+      record[word*32+:32] = $urandom();
+    end
+    for (longint unsigned byte_addr = address - 16; byte_addr < address + 32; byte_addr++) begin
+      guard_before[byte_addr] = mem_get(byte_addr);
+    end
+    dup_before     = err_dup_count;
+    aw_before      = aw_count;
+    w_before       = w_beats;
+    strobed_before = w_strobed_beats;
+    done_count     = 0;
+    if (which == RetryHeld) begin
+      aw_hold = 1'b1;
+    end
+    rec_req_addr  <= address;
+    rec_req_data  <= record;
+    rec_req_valid <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        while (!rec_req_ready) begin
+          @(posedge clk);
+        end
+        rec_req_valid <= 1'b0;
+        rec_req_addr  <= ~address;
+        rec_req_data  <= ~record;
+      end
+      begin
+        if (which == RetryHeld) begin
+          // The flipped address reaches the port on purpose
+          protocol_checks = 1'b0;
+          $assertoff;
+          flip_record_aw(1'b1);
+          repeat (8) @(posedge clk);
+          aw_hold = 1'b0;
+          @(posedge clk);
+          $asserton;
+          protocol_checks = 1'b1;
+        end else begin
+          flip_record_aw(1'b0);
+          if (which == RetryTwice) begin
+            repeat (2) @(posedge clk);
+            flip_record_aw(1'b0);
+          end
+        end
+      end
+    join
+    while (!rec_done) begin
+      @(posedge clk);
+    end
+    check(rec_done_resp == (expect_ok ? RespOkay : RespSlvErr), $sformatf(
+          "%s: record response %0b", name, rec_done_resp));
+    repeat (40) begin
+      @(posedge clk);
+      if (rec_done) begin
+        done_count++;
+      end
+    end
+    check(done_count == 0, {name, ": one record done"});
+    check(err_dup_count == dup_before + (which == RetryTwice ? 2 : 1), $sformatf(
+          "%s: %0d detections", name, err_dup_count - dup_before));
+    unique case (which)
+      RetryLoaded: check(aw_count == aw_before + 1, {name, ": one AW on the bus"});
+      RetryHeld: begin
+        check(aw_count == aw_before + 2, {name, ": the held AW and one more"});
+        check(w_beats == w_before + 2 * RecordBytes / BeatBytes, {name, ": W beats of both"});
+      end
+      default: check(aw_count == aw_before, {name, ": no AW on the bus"});
+    endcase
+    check(w_strobed_beats == strobed_before + (expect_ok ? RecordBytes / BeatBytes : 0), {
+          name, ": strobes on the good attempt only"});
+    ok = 1'b1;
+    foreach (guard_before[byte_addr]) begin
+      byte unsigned want;
+      want = guard_before[byte_addr];
+      if (expect_ok && (byte_addr >= address) && (byte_addr < address + RecordBytes)) begin
+        want = record[(byte_addr-address)*8+:8];
+      end
+      if (mem_get(byte_addr) != want) begin
+        ok = 1'b0;
+      end
+    end
+    check(ok, {name, ": record bytes and nothing else"});
+    wait_idle();
+  endtask
+
   // Descriptor fetches beside a load, records beside a commit
   task automatic shared_channel_case();
     int unsigned           width;
@@ -2643,6 +2775,10 @@ module tb_dma;
     idle_commit_flip_case(1'b1);
     $display("cycle %0d: read_count_flip_case()", cycle);
     read_count_flip_case();
+    $display("cycle %0d: record_retry_case()", cycle);
+    record_retry_case(RetryLoaded);
+    record_retry_case(RetryHeld);
+    record_retry_case(RetryTwice);
     $display("cycle %0d: hold_flip_case()", cycle);
     hold_flip_case(1'b0);
     hold_flip_case(1'b1);
