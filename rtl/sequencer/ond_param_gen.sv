@@ -64,6 +64,15 @@ module ond_param_gen
     SegP
   } segment_e;
 
+  typedef enum logic [2:0] {
+    OpNone,
+    OpConst,
+    OpInverse,
+    OpBoot,
+    OpInit,
+    OpStep
+  } operand_select_e;
+
   typedef enum logic [3:0] {
     StIdle,
     StDouble,
@@ -166,36 +175,46 @@ module ond_param_gen
   endfunction
 
   // OPERAND SELECTION
+  // The operand select comes from a decode of the next state registered
+  // beside state_q, so the state compare is off the path through the
+  // residue tree to imm_y_q. The decode is checked against state_q.
+  function automatic operand_select_e operand_select(state_e state);
+    unique case (state)
+      StConst:   return OpConst;
+      StInverse: return OpInverse;
+      StBoot:    return OpBoot;
+      StInit:    return OpInit;
+      StStep:    return OpStep;
+      default:   return OpNone;
+    endcase
+  endfunction
+
+  operand_select_e operand_select_q;
+  logic            operand_select_bad;
+
+  assign operand_select_bad = (operand_select_q != operand_select(state_q));
+
   always_comb begin
     issue     = 1'b0;
     issue_tag = '{kind: TagStep, chain: issue_chain_q, index: '0};
-    operand_y = '0;
-    operand_w = '0;
     unique case (state_q)
       StConst: begin
         if (const_count_q < 3'd2 && !tag_full) begin
           issue          = 1'b1;
           issue_tag.kind = (const_count_q == 3'd0) ? TagOne : TagPsi;
-          operand_y      = r2_q;
-          operand_w      = (const_count_q == 3'd0) ? coef_t'(1) : coef_t'(block_q.psi);
         end
       end
       StInverse: begin
         if (const_count_q == 3'd0 && !tag_full) begin
           issue          = 1'b1;
           issue_tag.kind = TagInverse;
-          operand_y      = psi_last_neg_q;
-          operand_w      = psi_last_neg_q;
         end
       end
       StBoot: begin
         if (!boot_wait_q && !tag_full) begin
-          issue = 1'b1;
-          issue_tag.kind = TagBoot;
+          issue           = 1'b1;
+          issue_tag.kind  = TagBoot;
           issue_tag.index = boot_index_q;
-          operand_y       = (boot_index_q == index_t'(2)) ? base_q
-                                                            : chain_value_q[chain_t'(boot_index_q - 1'b1)];
-          operand_w = base_q;
         end
       end
       StInit: begin
@@ -204,8 +223,6 @@ module ond_param_gen
           issue_tag.kind  = TagInit;
           issue_tag.chain = chain_t'(issue_round_q);
           issue_tag.index = issue_round_q;
-          operand_y       = n_inv_q;
-          operand_w       = (issue_round_q == '0) ? one_q : chain_value_q[chain_t'(issue_round_q)];
         end
       end
       StStep: begin
@@ -213,9 +230,39 @@ module ond_param_gen
           issue           = 1'b1;
           issue_tag.kind  = TagStep;
           issue_tag.index = issue_round_q + index_t'(issue_chain_q);
-          operand_y       = chain_value_q[issue_chain_q];
-          operand_w       = stride_q;
         end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Operands are formed in every cycle of their state, as the lane takes
+  // them only with a valid control word.
+  always_comb begin
+    operand_y = '0;
+    operand_w = '0;
+    unique case (operand_select_q)
+      OpConst: begin
+        operand_y = r2_q;
+        operand_w = (const_count_q == 3'd0) ? coef_t'(1) : coef_t'(block_q.psi);
+      end
+      OpInverse: begin
+        operand_y = psi_last_neg_q;
+        operand_w = psi_last_neg_q;
+      end
+      OpBoot: begin
+        operand_y = (boot_index_q == index_t'(2)) ? base_q
+                                                   : chain_value_q[chain_t'(boot_index_q - 1'b1)];
+        operand_w = base_q;
+      end
+      OpInit: begin
+        operand_y = n_inv_q;
+        operand_w = (issue_round_q == '0) ? one_q : chain_value_q[chain_t'(issue_round_q)];
+      end
+      OpStep: begin
+        operand_y = chain_value_q[issue_chain_q];
+        operand_w = stride_q;
       end
       default: begin
       end
@@ -441,11 +488,13 @@ module ond_param_gen
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      segment_q <= SegF;
+      state_q          <= StIdle;
+      segment_q        <= SegF;
+      operand_select_q <= OpNone;
     end else begin
-      state_q   <= state_d;
-      segment_q <= segment_d;
+      state_q          <= state_d;
+      segment_q        <= segment_d;
+      operand_select_q <= operand_select(state_d);
     end
   end
 
@@ -632,6 +681,10 @@ module ond_param_gen
         chain_ready_q[issue_chain_q] <= 1'b0;
       end
 
+      if (operand_select_bad) begin
+        fail_q <= 1'b1;
+      end
+
       // Registered a cycle ahead of StInverse, which waits for the tags to drain
       psi_last_neg_q <= p_q - psi_last_q;
 
@@ -710,6 +763,7 @@ module ond_param_gen
   // ASSERTIONS
   `OND_ASSERT(ParamResultExpected, !(lane_valid_i && busy_o && tag_empty))
   `OND_ASSERT(ParamStartIdle, !(start_i && busy_o))
+  `OND_ASSERT(ParamOperandSelectFollowsState, !operand_select_bad)
   `OND_ASSERT(ParamAbortToIdle, abort_i |=> !busy_o && !set_validate_o && !done_o)
   `OND_ASSERT(ParamOneWritePerCycle, !(result && state_q == StSegStart && segment_q != SegP))
 
