@@ -711,8 +711,9 @@ module ond_dma
   `OND_ASSERT(OneBurstOwner, !(load_burst_take && store_burst_take))
   `OND_ASSERT(OneBeatReader, !(write_beat_pop && check_beat_pop))
   `OND_ASSERT(NoRestartWithValidHeld, flush_clear |-> !valid_held)
-  `OND_ASSERT(NoIssueDuringFlush, flush_q |-> !(load_burst_take || store_burst_take
-                                                || desc_req_ready_o || rec_req_ready_o))
+  `OND_ASSERT(
+      NoIssueDuringFlush,
+      flush_q |-> !(load_burst_take || store_burst_take || desc_req_ready_o || rec_req_ready_o))
   `OND_ASSERT_KNOWN(SequencerControlKnown, 1'b1, {xfer_req_ready_o, xfer_done_o, st_credit_o,
                                                   idle_o, err_dup_o, commit_busy_o, commit_done_o,
                                                   progress_o, bus_wait_o, desc_fault_o})

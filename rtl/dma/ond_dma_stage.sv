@@ -372,7 +372,7 @@ module ond_dma_stage
   // The read side takes an outside clear a cycle late, to keep the abort
   // path from the sequencer off the pointer registers. Reads run only inside
   // a commit, which an outside clear never meets, so the cycle is not seen.
-  logic read_clear_q;
+  logic                          read_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1503,7 +1503,8 @@ module tb_dma;
     FlipWRegister,      // W data register while WVALID waits
     FlipStagingDouble,
     FlipStagingSingle,
-    FlipResponseCount
+    FlipResponseCount,
+    FlipResponsePointer  // FIFO read pointer under the response queue check
   } commit_flip_e;
 
   logic [AxiAddrWidth-1:0] flip_aw_addr;
@@ -1622,6 +1623,14 @@ module tb_dma;
             )'(flip_count);
             #1;
             release u_dma.u_write.u_response_queue.count_copy_q;
+          end
+          FlipResponsePointer: begin
+            @(negedge clk);
+            while (writes_outstanding < 2) begin
+              @(negedge clk);
+            end
+            u_dma.u_write.u_response_queue.u_fifo.read_ptr_q[0] =
+                ~u_dma.u_write.u_response_queue.u_fifo.read_ptr_q[0];
           end
           default: begin
           end
@@ -1861,10 +1870,10 @@ module tb_dma;
       3: return "u_write.w_beat_q";
       4: return "u_write.rec_busy_q";
       5: return "u_write.rec_open_q";
-      6: return "u_write.u_write_queue.count_q";
-      7: return "u_write.u_response_queue.count_q";
+      6: return "u_write.u_write_queue.u_fifo.count_q";
+      7: return "u_write.u_response_queue.u_fifo.count_q";
       8: return "u_write.store_bursts_q";
-      9: return "u_read.u_queue.count_q";
+      9: return "u_read.u_queue.u_fifo.count_q";
       10: return "u_read.load_bursts_q";
       11: return "u_read.ar_valid_q";
       12: return "u_read.desc_open_q";
@@ -1874,14 +1883,14 @@ module tb_dma;
       16: return "flush_q";
       17: return "u_store_fifo.count_copy_q";
       18: return "u_commit.index_q";
-      19: return "u_write.u_write_queue.read_ptr_q";
+      19: return "u_write.u_write_queue.u_fifo.read_ptr_q";
       20: return "u_read.desc_fill_q";
       21: return "u_write.aw_kind_q";
       22: return "u_commit.stopped_q";
       23: return "u_stage.entries_q";
-      24: return "u_stage.u_prefetch.count_q";
-      25: return "u_write.u_response_queue.write_ptr_q";
-      26: return "u_read.u_queue.read_ptr_q";
+      24: return "u_stage.u_prefetch.u_fifo.count_q";
+      25: return "u_write.u_response_queue.u_fifo.write_ptr_q";
+      26: return "u_read.u_queue.u_fifo.read_ptr_q";
       27: return "store_flush_q";
       28: return "u_write.w_last_q";
       default: return "u_write.aw_bad_q";
@@ -1896,10 +1905,16 @@ module tb_dma;
       3: u_dma.u_write.w_beat_q[0] = ~u_dma.u_write.w_beat_q[0];
       4: u_dma.u_write.rec_busy_q = ~u_dma.u_write.rec_busy_q;
       5: u_dma.u_write.rec_open_q = ~u_dma.u_write.rec_open_q;
-      6: u_dma.u_write.u_write_queue.count_q[0] = ~u_dma.u_write.u_write_queue.count_q[0];
-      7: u_dma.u_write.u_response_queue.count_q[0] = ~u_dma.u_write.u_response_queue.count_q[0];
+      6: begin
+        u_dma.u_write.u_write_queue.u_fifo.count_q[0] =
+            ~u_dma.u_write.u_write_queue.u_fifo.count_q[0];
+      end
+      7: begin
+        u_dma.u_write.u_response_queue.u_fifo.count_q[0] =
+            ~u_dma.u_write.u_response_queue.u_fifo.count_q[0];
+      end
       8: u_dma.u_write.store_bursts_q[0] = ~u_dma.u_write.store_bursts_q[0];
-      9: u_dma.u_read.u_queue.count_q[0] = ~u_dma.u_read.u_queue.count_q[0];
+      9: u_dma.u_read.u_queue.u_fifo.count_q[0] = ~u_dma.u_read.u_queue.u_fifo.count_q[0];
       10: u_dma.u_read.load_bursts_q[0] = ~u_dma.u_read.load_bursts_q[0];
       11: u_dma.u_read.ar_valid_q = ~u_dma.u_read.ar_valid_q;
       12: u_dma.u_read.desc_open_q = ~u_dma.u_read.desc_open_q;
@@ -1909,15 +1924,20 @@ module tb_dma;
       16: u_dma.flush_q = ~u_dma.flush_q;
       17: u_dma.u_store_fifo.count_copy_q[0] = ~u_dma.u_store_fifo.count_copy_q[0];
       18: u_dma.u_commit.index_q[0] = ~u_dma.u_commit.index_q[0];
-      19: u_dma.u_write.u_write_queue.read_ptr_q[0] = ~u_dma.u_write.u_write_queue.read_ptr_q[0];
+      19: begin
+        u_dma.u_write.u_write_queue.u_fifo.read_ptr_q[0] =
+            ~u_dma.u_write.u_write_queue.u_fifo.read_ptr_q[0];
+      end
       20: u_dma.u_read.desc_fill_q = ~u_dma.u_read.desc_fill_q;
       21: u_dma.u_write.aw_kind_q = type (u_dma.u_write.aw_kind_q)'(!u_dma.u_write.aw_kind_q);
       22: u_dma.u_commit.stopped_q = ~u_dma.u_commit.stopped_q;
       23: u_dma.u_stage.entries_q[0] = ~u_dma.u_stage.entries_q[0];
-      24: u_dma.u_stage.u_prefetch.count_q[0] = ~u_dma.u_stage.u_prefetch.count_q[0];
-      25:
-      u_dma.u_write.u_response_queue.write_ptr_q[0] = ~u_dma.u_write.u_response_queue.write_ptr_q[0];
-      26: u_dma.u_read.u_queue.read_ptr_q[0] = ~u_dma.u_read.u_queue.read_ptr_q[0];
+      24: u_dma.u_stage.u_prefetch.u_fifo.count_q[0] = ~u_dma.u_stage.u_prefetch.u_fifo.count_q[0];
+      25: begin
+        u_dma.u_write.u_response_queue.u_fifo.write_ptr_q[0] =
+            ~u_dma.u_write.u_response_queue.u_fifo.write_ptr_q[0];
+      end
+      26: u_dma.u_read.u_queue.u_fifo.read_ptr_q[0] = ~u_dma.u_read.u_queue.u_fifo.read_ptr_q[0];
       27: u_dma.store_flush_q = ~u_dma.store_flush_q;
       28: u_dma.u_write.w_last_q = ~u_dma.u_write.w_last_q;
       default: u_dma.u_write.aw_bad_q = ~u_dma.u_write.aw_bad_q;
@@ -2758,6 +2778,8 @@ module tb_dma;
     commit_flip_case(FlipStagingSingle);
     $display("cycle %0d: commit_flip_case(FlipResponseCount)", cycle);
     commit_flip_case(FlipResponseCount);
+    $display("cycle %0d: commit_flip_case(FlipResponsePointer)", cycle);
+    commit_flip_case(FlipResponsePointer);
     $display("cycle %0d: beat_count_flip_case()", cycle);
     for (int unsigned which = 0; which < 3; which++) begin
       beat_count_flip_case(which);
