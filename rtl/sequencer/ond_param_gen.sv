@@ -115,6 +115,12 @@ module ond_param_gen
   // Chains
   coef_t        [         NumChains-1:0] chain_value_q;
   coef_t        [         NumChains-1:0] chain_end_q;  // -(first value of the chain)
+  coef_t                                 one_end_q;  // p - one
+  coef_t                                 psi_end_q;  // p - psi
+  coef_t                                 inverse_end_q;  // p - psi^-2
+  logic                                  end_write_q;
+  chain_t                                end_chain_q;
+  coef_t                                 end_value_q;
   logic         [         NumChains-1:0] chain_ready_q;
   coef_t                                 base_q;
   coef_t                                 stride_q;
@@ -540,6 +546,12 @@ module ond_param_gen
       chain_ready_q        <= '0;
       chain_value_q        <= '0;
       chain_end_q          <= '0;
+      one_end_q            <= '0;
+      psi_end_q            <= '0;
+      inverse_end_q        <= '0;
+      end_write_q          <= 1'b0;
+      end_chain_q          <= '0;
+      end_value_q          <= '0;
       fail_q               <= 1'b0;
     end else begin
       unique case (state_q)
@@ -663,7 +675,7 @@ module ond_param_gen
       // The chain states of SegF and SegW start as base^c with base^0 = R mod p
       if (state_q == StSegStart && segment_q != SegP) begin
         chain_value_q[0] <= one_q;
-        chain_end_q[0]   <= p_q - one_q;
+        chain_end_q[0]   <= one_end_q;
         chain_ready_q[0] <= 1'b1;
       end
       if (state_q == StSegStart && segment_q == SegP) begin
@@ -672,8 +684,8 @@ module ond_param_gen
       if (state_q == StSegStart) begin
         chain_value_q[1] <= (segment_q == SegF) ? psi_q
                           : (segment_q == SegW) ? psi_inv2_q : psi_last_neg_q;
-        chain_end_q[1]   <= p_q - ((segment_q == SegF) ? psi_q
-                          : (segment_q == SegW) ? psi_inv2_q : psi_last_neg_q);
+        chain_end_q[1]   <= (segment_q == SegF) ? psi_end_q
+                          : (segment_q == SegW) ? inverse_end_q : psi_last_q;
         chain_ready_q[1] <= (segment_q != SegP);
       end
 
@@ -687,6 +699,20 @@ module ond_param_gen
 
       // Registered a cycle ahead of StInverse, which waits for the tags to drain
       psi_last_neg_q <= p_q - psi_last_q;
+
+      // Chain ends are formed a cycle after their first value, from
+      // registers, to keep each subtract off the lane result and the
+      // segment select. A chain end is read a whole segment later.
+      // The first value of chain 1 in SegP is p - psi^(n-1), whose end is
+      // psi^(n-1) itself.
+      one_end_q      <= p_q - one_q;
+      psi_end_q      <= p_q - psi_q;
+      inverse_end_q  <= p_q - psi_inv2_q;
+
+      end_write_q    <= 1'b0;
+      if (end_write_q) begin
+        chain_end_q[end_chain_q] <= p_q - end_value_q;
+      end
 
       // Results
       if (result) begin
@@ -705,13 +731,17 @@ module ond_param_gen
               stride_q <= result_value;
             end else begin
               chain_value_q[chain_t'(result_tag.index)] <= result_value;
-              chain_end_q[chain_t'(result_tag.index)]   <= p_q - result_value;
+              end_write_q                               <= 1'b1;
+              end_chain_q                               <= chain_t'(result_tag.index);
+              end_value_q                               <= result_value;
               chain_ready_q[chain_t'(result_tag.index)] <= (segment_q != SegP);
             end
           end
           TagInit: begin
             chain_value_q[result_tag.chain] <= result_value;
-            chain_end_q[result_tag.chain]   <= p_q - result_value;
+            end_write_q                     <= 1'b1;
+            end_chain_q                     <= result_tag.chain;
+            end_value_q                     <= result_value;
             chain_ready_q[result_tag.chain] <= 1'b1;
           end
           TagStep: begin
@@ -761,9 +791,18 @@ module ond_param_gen
   assign busy_o = (state_q != StIdle);
 
   // ASSERTIONS
+  logic segment_ends_settled;
+
+  assign segment_ends_settled = (one_end_q == coef_t'(p_q - one_q))
+      && (psi_end_q == coef_t'(p_q - psi_q)) && (inverse_end_q == coef_t'(p_q - psi_inv2_q));
+
   `OND_ASSERT(ParamResultExpected, !(lane_valid_i && busy_o && tag_empty))
   `OND_ASSERT(ParamStartIdle, !(start_i && busy_o))
   `OND_ASSERT(ParamOperandSelectFollowsState, !operand_select_bad)
+  `OND_ASSERT(ParamChainEndWrittenBeforeUse,
+              (end_write_q && result && chain_end) |-> (result_tag.chain != end_chain_q))
+  `OND_ASSERT(ParamChainEndNotAtSegmentStart, end_write_q |-> (state_q != StSegStart))
+  `OND_ASSERT(ParamSegmentEndsSettled, (state_q == StSegStart) |-> segment_ends_settled)
   `OND_ASSERT(ParamAbortToIdle, abort_i |=> !busy_o && !set_validate_o && !done_o)
   `OND_ASSERT(ParamOneWritePerCycle, !(result && state_q == StSegStart && segment_q != SegP))
 
