@@ -66,23 +66,90 @@ module ond_dma_queue #(
   end
 
   // STORAGE
-  tag_t head_tag;
+  // From a depth of three the head is held in a register in front of a FIFO
+  // one entry shorter, so that the check and whatever reads the head start
+  // from a flop rather than from the FIFO read select. Occupancy and latency
+  // are those of a plain FIFO of the full depth.
+  logic [TagWidth+Width-1:0] entry_in;
+  tag_t                      head_tag;
 
-  ond_fifo #(
-      .Width(TagWidth + Width),
-      .Depth(Depth)
-  ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .push_i (push_i),
-      .data_i ({~write_ptr_copy_q, data_i}),
-      .pop_i  (pop_i),
-      .data_o ({head_tag, data_o}),
-      .empty_o(empty_o),
-      .full_o (full_o),
-      .count_o(count_o)
-  );
+  assign entry_in = {~write_ptr_copy_q, data_i};
+
+  if (Depth >= 3) begin : gen_head_register
+    logic [TagWidth+Width-1:0] head_q;
+    logic                      head_valid_q;
+    logic [TagWidth+Width-1:0] inner_head;
+    logic                      inner_empty;
+    logic                      inner_full;
+    logic [ $clog2(Depth)-1:0] inner_count;
+    logic                      head_free;
+    logic                      inner_push;
+    logic                      inner_pop;
+    logic                      head_load_direct;
+
+    assign head_free        = !head_valid_q || pop_i;
+    assign inner_pop        = head_free && !inner_empty;
+    assign head_load_direct = head_free && inner_empty && push_i;
+    assign inner_push       = push_i && !head_load_direct;
+
+    ond_fifo #(
+        .Width(TagWidth + Width),
+        .Depth(Depth - 1)
+    ) u_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(clear_i),
+        .push_i (inner_push),
+        .data_i (entry_in),
+        .pop_i  (inner_pop),
+        .data_o (inner_head),
+        .empty_o(inner_empty),
+        .full_o (inner_full),
+        .count_o(inner_count)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q <= 1'b0;
+      end else if (clear_i) begin
+        head_valid_q <= 1'b0;
+      end else if (head_free) begin
+        head_valid_q <= !inner_empty || push_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (inner_pop) begin
+        head_q <= inner_head;
+      end else if (head_load_direct) begin
+        head_q <= entry_in;
+      end
+    end
+
+    assign {head_tag, data_o} = head_q;
+    assign empty_o = !head_valid_q;
+    assign count_o = count_t'(inner_count) + count_t'(head_valid_q);
+    assign full_o = (count_o == count_t'(Depth));
+
+    `OND_ASSERT(QueueHeadFilledFirst, inner_empty || head_valid_q)
+    `OND_ASSERT(QueueInnerNoOverflow, !(inner_push && inner_full && !inner_pop))
+  end else begin : gen_plain
+    ond_fifo #(
+        .Width(TagWidth + Width),
+        .Depth(Depth)
+    ) u_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(clear_i),
+        .push_i (push_i),
+        .data_i (entry_in),
+        .pop_i  (pop_i),
+        .data_o ({head_tag, data_o}),
+        .empty_o(empty_o),
+        .full_o (full_o),
+        .count_o(count_o)
+    );
+  end
 
   // CHECK
   logic count_error;

@@ -1629,8 +1629,8 @@ module tb_dma;
             while (writes_outstanding < 2) begin
               @(negedge clk);
             end
-            u_dma.u_write.u_response_queue.u_fifo.read_ptr_q[0] =
-                ~u_dma.u_write.u_response_queue.u_fifo.read_ptr_q[0];
+            u_dma.u_write.u_response_queue.gen_head_register.u_fifo.read_ptr_q[0] =
+                ~u_dma.u_write.u_response_queue.gen_head_register.u_fifo.read_ptr_q[0];
           end
           default: begin
           end
@@ -1870,10 +1870,10 @@ module tb_dma;
       3: return "u_write.w_beat_q";
       4: return "u_write.rec_busy_q";
       5: return "u_write.rec_open_q";
-      6: return "u_write.u_write_queue.u_fifo.count_q";
-      7: return "u_write.u_response_queue.u_fifo.count_q";
+      6: return "u_write.u_write_queue.gen_head_register.u_fifo.count_q";
+      7: return "u_write.u_response_queue.gen_head_register.u_fifo.count_q";
       8: return "u_write.store_bursts_q";
-      9: return "u_read.u_queue.u_fifo.count_q";
+      9: return "u_read.u_queue.gen_head_register.u_fifo.count_q";
       10: return "u_read.load_bursts_q";
       11: return "u_read.ar_valid_q";
       12: return "u_read.desc_open_q";
@@ -1883,14 +1883,14 @@ module tb_dma;
       16: return "flush_q";
       17: return "u_store_fifo.count_copy_q";
       18: return "u_commit.index_q";
-      19: return "u_write.u_write_queue.u_fifo.read_ptr_q";
+      19: return "u_write.u_write_queue.gen_head_register.u_fifo.read_ptr_q";
       20: return "u_read.desc_fill_q";
       21: return "u_write.aw_kind_q";
       22: return "u_commit.stopped_q";
       23: return "u_stage.entries_q";
-      24: return "u_stage.u_prefetch.u_fifo.count_q";
-      25: return "u_write.u_response_queue.u_fifo.write_ptr_q";
-      26: return "u_read.u_queue.u_fifo.read_ptr_q";
+      24: return "u_stage.u_prefetch.gen_head_register.u_fifo.count_q";
+      25: return "u_write.u_response_queue.gen_head_register.u_fifo.write_ptr_q";
+      26: return "u_read.u_queue.gen_head_register.u_fifo.read_ptr_q";
       27: return "store_flush_q";
       28: return "u_write.w_last_q";
       default: return "u_write.aw_bad_q";
@@ -1906,15 +1906,18 @@ module tb_dma;
       4: u_dma.u_write.rec_busy_q = ~u_dma.u_write.rec_busy_q;
       5: u_dma.u_write.rec_open_q = ~u_dma.u_write.rec_open_q;
       6: begin
-        u_dma.u_write.u_write_queue.u_fifo.count_q[0] =
-            ~u_dma.u_write.u_write_queue.u_fifo.count_q[0];
+        u_dma.u_write.u_write_queue.gen_head_register.u_fifo.count_q[0] =
+            ~u_dma.u_write.u_write_queue.gen_head_register.u_fifo.count_q[0];
       end
       7: begin
-        u_dma.u_write.u_response_queue.u_fifo.count_q[0] =
-            ~u_dma.u_write.u_response_queue.u_fifo.count_q[0];
+        u_dma.u_write.u_response_queue.gen_head_register.u_fifo.count_q[0] =
+            ~u_dma.u_write.u_response_queue.gen_head_register.u_fifo.count_q[0];
       end
       8: u_dma.u_write.store_bursts_q[0] = ~u_dma.u_write.store_bursts_q[0];
-      9: u_dma.u_read.u_queue.u_fifo.count_q[0] = ~u_dma.u_read.u_queue.u_fifo.count_q[0];
+      9: begin
+        u_dma.u_read.u_queue.gen_head_register.u_fifo.count_q[0] =
+            ~u_dma.u_read.u_queue.gen_head_register.u_fifo.count_q[0];
+      end
       10: u_dma.u_read.load_bursts_q[0] = ~u_dma.u_read.load_bursts_q[0];
       11: u_dma.u_read.ar_valid_q = ~u_dma.u_read.ar_valid_q;
       12: u_dma.u_read.desc_open_q = ~u_dma.u_read.desc_open_q;
@@ -1925,19 +1928,25 @@ module tb_dma;
       17: u_dma.u_store_fifo.count_copy_q[0] = ~u_dma.u_store_fifo.count_copy_q[0];
       18: u_dma.u_commit.index_q[0] = ~u_dma.u_commit.index_q[0];
       19: begin
-        u_dma.u_write.u_write_queue.u_fifo.read_ptr_q[0] =
-            ~u_dma.u_write.u_write_queue.u_fifo.read_ptr_q[0];
+        u_dma.u_write.u_write_queue.gen_head_register.u_fifo.read_ptr_q[0] =
+            ~u_dma.u_write.u_write_queue.gen_head_register.u_fifo.read_ptr_q[0];
       end
       20: u_dma.u_read.desc_fill_q = ~u_dma.u_read.desc_fill_q;
       21: u_dma.u_write.aw_kind_q = type (u_dma.u_write.aw_kind_q)'(!u_dma.u_write.aw_kind_q);
       22: u_dma.u_commit.stopped_q = ~u_dma.u_commit.stopped_q;
       23: u_dma.u_stage.entries_q[0] = ~u_dma.u_stage.entries_q[0];
-      24: u_dma.u_stage.u_prefetch.u_fifo.count_q[0] = ~u_dma.u_stage.u_prefetch.u_fifo.count_q[0];
-      25: begin
-        u_dma.u_write.u_response_queue.u_fifo.write_ptr_q[0] =
-            ~u_dma.u_write.u_response_queue.u_fifo.write_ptr_q[0];
+      24: begin
+        u_dma.u_stage.u_prefetch.gen_head_register.u_fifo.count_q[0] =
+            ~u_dma.u_stage.u_prefetch.gen_head_register.u_fifo.count_q[0];
       end
-      26: u_dma.u_read.u_queue.u_fifo.read_ptr_q[0] = ~u_dma.u_read.u_queue.u_fifo.read_ptr_q[0];
+      25: begin
+        u_dma.u_write.u_response_queue.gen_head_register.u_fifo.write_ptr_q[0] =
+            ~u_dma.u_write.u_response_queue.gen_head_register.u_fifo.write_ptr_q[0];
+      end
+      26: begin
+        u_dma.u_read.u_queue.gen_head_register.u_fifo.read_ptr_q[0] =
+            ~u_dma.u_read.u_queue.gen_head_register.u_fifo.read_ptr_q[0];
+      end
       27: u_dma.store_flush_q = ~u_dma.store_flush_q;
       28: u_dma.u_write.w_last_q = ~u_dma.u_write.w_last_q;
       default: u_dma.u_write.aw_bad_q = ~u_dma.u_write.aw_bad_q;
