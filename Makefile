@@ -333,9 +333,9 @@ EQUIV_RUNS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,$(PNR_UNITS_
 .PHONY: equiv-unit equiv-pnr $(EQUIV_RUNS)
 
 equiv-unit:
-	$(EQUIV_SCRIPT) $(PNR_BUILD) $(PNR_UNIT) \
+	$(EQUIV_SCRIPT) unit $(PNR_DIR)/equiv $(PNR_UNIT) \
 	  $(PNR_DIR)/results/asap7/ondangwa/$(PNR_BUILD)/6_final.v $(PNR_DIR)/synth/stages \
-	  $(PNR_DIR)/equiv $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+	  $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S) rtl/ond_$(PNR_BUILD).f rtl/ond_macros.f
 
 equiv-pnr: $(EQUIV_RUNS)
 
@@ -380,8 +380,8 @@ equiv: $(addprefix equiv-,$(BUILDS))
 
 $(addprefix equiv-,$(BUILDS)): equiv-%: $(SYNTH_DIR)/%/stages/hints.lec
 	@mkdir -p $(NETLIST_DIR)/$*
-	$(EQUIV_JOB) $(NETLIST_DIR)/$*/equiv ond_top rtl/ond_$*.f $(SYNTH_DIR)/$*/ond_top.v \
-	  $(SYNTH_DIR)/$*/stages $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+	$(EQUIV_SCRIPT) whole $(NETLIST_DIR)/$*/equiv ond_top $(SYNTH_DIR)/$*/ond_top.v \
+	  $(SYNTH_DIR)/$*/stages $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S) rtl/ond_$*.f
 
 # The testbench reaches ports of the units by their bus names
 $(NETLIST_DIR)/%/ond_top.v: $(SYNTH_DIR)/%/ond_top.v

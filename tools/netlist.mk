@@ -2,7 +2,6 @@
 
 # Synthesis that also writes its inner stages, the hints of the equivalence check
 EQUIV_SYNTH  := gatesyn $(CURDIR)/tools/netlist_synth.tcl
-EQUIV_JOB    := tools/equiv_job.sh
 EQUIV_BUDGET_S ?= 5400
 
 # The cell models' timing paths and checks are left out, so the netlist runs
