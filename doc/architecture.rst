@@ -135,7 +135,11 @@ running products. A segment first forms base^1 to base^16 one after another,
 then each chain steps by base^16. Every chain runs one step past its
 segment and must land on the negation of its own first value (psi^n = -1,
 omega^(n/2) = -1, psi^-n = -1), so a wrong root or a fault in any step is
-caught. A set at n = 1024 takes about 3,400 cycles. The set stays invalid
+caught. The end value of a chain, p minus its first value, is subtracted
+from registers a cycle after the first value arrives, and the operand
+select of lane 0 comes from a registered decode of the next state that is
+compared with the state in every cycle. A set at n = 1024 takes about 3,400
+cycles. The set stays invalid
 from the start of PARAM until every check has passed.
 
 DMA
@@ -200,6 +204,13 @@ We check the last registers before the port:
   ``m_axi_awlen`` directly. They are loaded one cycle before AWVALID may
   rise and compared with their inverted copies in that cycle and in every
   cycle that AWVALID is high.
+- The write side keeps the address of a completion record in two copies,
+  the second inverted, from the request until its response. A record AW
+  that fails its compare is loaded once more from these copies. If it
+  failed before AWVALID it was dropped, and if it failed while AWVALID was
+  high its burst went out with all strobes low and the second attempt
+  follows that burst's response. No other record is taken until then. A
+  failure of the second attempt reports the record with SLVERR.
 - The W register holds data, strobes and WLAST with the check bits of one
   SECDED code over all three. A beat's staging check bits are checked as it
   leaves staging, where a single error is corrected, and the beat is encoded
@@ -214,7 +225,8 @@ check                                  when                        on a failure
 =====================================  ==========================  ==================================
 residue of a store group               group leaves the queue      STORE XferMismatch, err_dup
 pack copies                            every staged beat           STORE XferMismatch, err_dup
-AW register copies                     before and during AWVALID   AW dropped if not yet valid
+AW register copies                     before and during AWVALID   AW dropped if not yet valid,
+                                                                   a record is sent once more
 W register check bits                  every cycle of WVALID       strobes cut
 staging write register copies          every staged beat           STORE XferMismatch, err_dup
 staged list counts                     every cycle                 err_dup, commit refused
@@ -241,21 +253,33 @@ gets exactly AWLEN + 1 beats. The commit reports the first of these events,
 and PARTIAL if a beat with strobes had been sent or a write error came back.
 An abort before the commit discards staging, so memory stays as it was.
 
-Every queue of the DMA is an ``ond_dma_queue``, which holds its pointers and
-count twice, and the AW, W, record and descriptor flags have inverted
-copies. When the descriptor flag and its copy disagree, ``desc_fault`` is
+Every queue of the DMA is an ``ond_dma_queue`` built on ``ond_fifo``. Each
+entry is stored with the value of an inverted copy of the write pointer,
+which carries a lap bit, and the tag of the head must equal an inverted copy
+of the read pointer. A stray FIFO pointer therefore shows as a wrong tag as
+soon as the entry reaches the head, and the count is compared with its copy
+in every cycle. From a depth of three the head is held in a register in
+front of a FIFO one entry shorter, which keeps the FIFO read select off the
+paths that start at the head without changing occupancy or latency. The AW,
+W, record and descriptor flags have inverted copies. When the descriptor flag and its copy disagree, ``desc_fault`` is
 raised and both are set again from whether a descriptor burst is still owed.
 The ring manager discards the descriptor in flight, or counts the fault as
 idle, and the running job is not touched. When another pair disagrees the
 DMA raises ``err_dup``, takes and drops every R beat and B response, sends
-owed W beats without strobes and issues nothing new. After 32 cycles without
-a beat, a response or a handshake the queues, counts and flags restart from
-zero. A descriptor fetch that both copies of its flag hold open is completed
-with zero beats and ``desc_fault``, and a record that both copies hold open
-is reported with SLVERR. A VALID still held at that point is dropped,
-against the AXI rule, because the subordinate has shown that it will not
-take it. No single flip of a DMA register can leave the DMA waiting, and the
-unit test checks this for 29 registers.
+owed W beats without strobes and issues nothing new. An AWVALID, ARVALID or
+WVALID that is already high stays high with its payload until its
+handshake. The quiet count runs only while no VALID is held, and after 32
+cycles without a beat, a response or a handshake the queues, counts and
+flags restart from zero. A descriptor fetch that both copies of its flag
+hold open is completed with zero beats and ``desc_fault``, and a record that
+both copies hold open is reported with SLVERR. A subordinate that never
+takes a held VALID keeps the DMA in this state, which the watchdog then
+reports. No single flip of a DMA register can leave the DMA waiting on a
+subordinate that answers, and the unit test checks this for 29 registers.
+
+The staging read pointers and the prefetch queue take an outside staging
+clear one cycle late, so the abort path from the sequencer does not reach
+them. Reads run only inside a commit, which an outside clear never meets.
 
 ``progress_o`` is high in a cycle with any AXI handshake, a staging write or
 a beat of the read-back check.

@@ -221,8 +221,11 @@ were reviewed in the same way before they were built.
      - The AW address and length are compared in both copies on the
        registered outputs before AWVALID rises and while it is held. After a
        detection every accepted burst gets exactly AWLEN + 1 beats with zero
-       strobes.
-     - fault_aw, unit dma
+       strobes. A completion record whose AW fails is sent once more from a
+       kept copy of its address, and only a second failure is fatal. A VALID
+       raised before a bus count disagreement is held until its handshake.
+     - fault_aw, unit dma (record retry and VALID held through a count
+       flip)
    * - S9
      - A flip in the WDATA register while WREADY is low, or a staging double
        error, has no detector, and a wrong coefficient is written under a
