@@ -237,7 +237,6 @@ module ond_dma_read
   raw_t        [NumLanes-1:0] unpack_lanes_copy;
   logic                       unpack_push;
   logic                       unpack_room;
-  fill_t                      unpack_fill_after_pop;
   logic                       load_fifo_empty;
   logic                       load_fifo_full;
   logic        [         1:0] load_fifo_count;
@@ -248,8 +247,16 @@ module ond_dma_read
   // A group leaves the buffer only while the load queue has room for it.
   assign unpack_pop = running_i && (unpack_fill >= unpack_group_bits)
       && (load_fifo_count < 2'(LoadFifoDepth)) && (groups_popped_q != groups_total_q);
-  assign unpack_fill_after_pop = unpack_pop ? unpack_fill - unpack_group_bits : unpack_fill;
-  assign unpack_room = (unpack_fill_after_pop <= fill_t'(AxiDataWidth));
+
+  // Room for a beat is decided for both outcomes of the pop from registers,
+  // so the pop only selects and the subtract stays off RREADY.
+  logic unpack_room_popped;
+  logic unpack_room_kept;
+
+  assign unpack_room_popped = ((FillWidth + 1)'(unpack_fill)
+      <= (FillWidth + 1)'(AxiDataWidth) + (FillWidth + 1)'(unpack_group_bits));
+  assign unpack_room_kept = (unpack_fill <= fill_t'(AxiDataWidth));
+  assign unpack_room = unpack_pop ? unpack_room_popped : unpack_room_kept;
 
   // Beats of a stopped or aborted load are taken and dropped, and so is
   // every beat while the bus counts disagree.

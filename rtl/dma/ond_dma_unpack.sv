@@ -33,6 +33,7 @@ module ond_dma_unpack
   logic    [          5:0] width_q;
   logic    [SkipWidth-1:0] skip_q;
   logic                    first_q;
+  fill_t                   group_bits_q;  // width * NumLanes, set at the start
 
   buffer_t                 buffer;
   fill_t                   fill;
@@ -50,7 +51,7 @@ module ond_dma_unpack
   fill_t                group_bits;
   logic  [RawWidth-1:0] lane_mask;
 
-  assign group_bits = fill_t'(width) * fill_t'(NumLanes);
+  assign group_bits = Invert ? ~group_bits_q : group_bits_q;
   assign lane_mask  = (width >= 6'd32) ? '1 : ~({RawWidth{1'b1}} << width);
 
   // LANE EXTRACTION
@@ -69,6 +70,7 @@ module ond_dma_unpack
   logic    [          5:0] width_d;
   logic    [SkipWidth-1:0] skip_d;
   logic                    first_d;
+  fill_t                   group_bits_d;
 
   assign fill_after_pop = pop_i ? fill - group_bits : fill;
   assign buffer_after_pop = pop_i ? (buffer >> group_bits) : buffer;
@@ -78,16 +80,18 @@ module ond_dma_unpack
 
   always_comb begin
     buffer_d = buffer_after_pop;
-    fill_d   = fill_after_pop;
-    width_d  = width;
-    skip_d   = skip;
-    first_d  = first;
+    fill_d = fill_after_pop;
+    width_d = width;
+    skip_d = skip;
+    first_d = first;
+    group_bits_d = group_bits;
     if (start_i) begin
       buffer_d = '0;
-      fill_d   = '0;
-      width_d  = width_i;
-      skip_d   = {offset_i, 3'b000};
-      first_d  = 1'b1;
+      fill_d = '0;
+      width_d = width_i;
+      group_bits_d = fill_t'(width_i) * fill_t'(NumLanes);
+      skip_d = {offset_i, 3'b000};
+      first_d = 1'b1;
     end else if (push_i) begin
       buffer_d = buffer_after_pop | inserted;
       fill_d   = fill_after_pop + (first ? fill_t'(AxiDataWidth) - fill_t'(skip)
@@ -99,16 +103,18 @@ module ond_dma_unpack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buffer_q <= Invert ? '1 : '0;
-      fill_q   <= Invert ? '1 : '0;
-      width_q  <= Invert ? '1 : '0;
-      skip_q   <= Invert ? '1 : '0;
-      first_q  <= Invert ? 1'b1 : 1'b0;
+      fill_q <= Invert ? '1 : '0;
+      width_q <= Invert ? '1 : '0;
+      skip_q <= Invert ? '1 : '0;
+      first_q <= Invert ? 1'b1 : 1'b0;
+      group_bits_q <= Invert ? '1 : '0;
     end else begin
       buffer_q <= Invert ? ~buffer_d : buffer_d;
-      fill_q   <= Invert ? ~fill_d : fill_d;
-      width_q  <= Invert ? ~width_d : width_d;
-      skip_q   <= Invert ? ~skip_d : skip_d;
-      first_q  <= Invert ? ~first_d : first_d;
+      fill_q <= Invert ? ~fill_d : fill_d;
+      width_q <= Invert ? ~width_d : width_d;
+      skip_q <= Invert ? ~skip_d : skip_d;
+      first_q <= Invert ? ~first_d : first_d;
+      group_bits_q <= Invert ? ~group_bits_d : group_bits_d;
     end
   end
 
@@ -122,6 +128,7 @@ module ond_dma_unpack
     `OND_ASSERT(UnpackPopHasGroup, pop_i |-> (fill >= group_bits))
     `OND_ASSERT(UnpackPushFits, push_i |-> (fill_after_pop <= fill_t'(AxiDataWidth)))
     `OND_ASSERT(UnpackFirstEmpty, (first && !start_i) |-> (fill == '0) && !pop_i)
+    `OND_ASSERT(UnpackGroupBitsFollowWidth, group_bits == fill_t'(width) * fill_t'(NumLanes))
   end
 
 endmodule
