@@ -35,7 +35,8 @@ module ond_dma_burst
 
   // STORED STATE (inverted in the second copy)
   logic        [LogBeatBytes-1:0] offset_q;
-  bit_count_t                     bits_q;
+  logic        [      PosWidth:0] count_q;
+  logic        [             5:0] width_q;
   beat_addr_t                     beat_addr_q;
   beat_count_t                    left_q;
   beat_count_t                    total_q;
@@ -43,6 +44,8 @@ module ond_dma_burst
   logic                           setup_q;
 
   logic        [LogBeatBytes-1:0] offset;
+  logic        [      PosWidth:0] count;
+  logic        [             5:0] width;
   bit_count_t                     bits;
   beat_addr_t                     beat_addr;
   beat_count_t                    left;
@@ -50,7 +53,8 @@ module ond_dma_burst
   logic                           carry;
 
   assign offset    = Invert ? ~offset_q : offset_q;
-  assign bits      = Invert ? ~bits_q : bits_q;
+  assign count     = Invert ? ~count_q : count_q;
+  assign width     = Invert ? ~width_q : width_q;
   assign beat_addr = Invert ? ~beat_addr_q : beat_addr_q;
   assign left      = Invert ? ~left_q : left_q;
   assign total     = Invert ? ~total_q : total_q;
@@ -60,6 +64,9 @@ module ond_dma_burst
   logic        [ByteCountWidth:0] end_offset;
   beat_count_t                    beats_needed;
 
+  // The transfer size is multiplied out in the setup cycle from registers,
+  // which keeps the multiply off the paths that select the request.
+  assign bits = bit_count_t'(count) * bit_count_t'(width);
   assign end_offset = (ByteCountWidth + 1)'(offset)
       + (ByteCountWidth + 1)'(bits >> 3) - (ByteCountWidth + 1)'(1);
   assign beats_needed = BeatCountWidth'(end_offset >> LogBeatBytes) + BeatCountWidth'(1);
@@ -84,7 +91,8 @@ module ond_dma_burst
 
   // REGISTERS
   logic [LogBeatBytes-1:0] offset_d;
-  bit_count_t bits_d;
+  logic [PosWidth:0] count_d;
+  logic [5:0] width_d;
   beat_addr_t beat_addr_d;
   beat_count_t left_d;
   beat_count_t total_d;
@@ -92,14 +100,16 @@ module ond_dma_burst
 
   always_comb begin
     offset_d    = offset;
-    bits_d      = bits;
+    count_d     = count;
+    width_d     = width;
     beat_addr_d = beat_addr;
     left_d      = left;
     total_d     = total;
     carry_d     = 1'b0;
     if (start_i) begin
       offset_d    = addr_i[LogBeatBytes-1:0];
-      bits_d      = bit_count_t'(count_i) * bit_count_t'(width_i);
+      count_d     = count_i;
+      width_d     = width_i;
       beat_addr_d = addr_i[AxiAddrWidth-1:LogBeatBytes];
       left_d      = '0;
     end else if (setup_q) begin
@@ -117,7 +127,8 @@ module ond_dma_burst
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offset_q    <= Invert ? '1 : '0;
-      bits_q      <= Invert ? '1 : '0;
+      count_q     <= Invert ? '1 : '0;
+      width_q     <= Invert ? '1 : '0;
       beat_addr_q <= Invert ? '1 : '0;
       left_q      <= Invert ? '1 : '0;
       total_q     <= Invert ? '1 : '0;
@@ -125,7 +136,8 @@ module ond_dma_burst
       setup_q     <= 1'b0;
     end else begin
       offset_q    <= Invert ? ~offset_d : offset_d;
-      bits_q      <= Invert ? ~bits_d : bits_d;
+      count_q     <= Invert ? ~count_d : count_d;
+      width_q     <= Invert ? ~width_d : width_d;
       beat_addr_q <= Invert ? ~beat_addr_d : beat_addr_d;
       left_q      <= Invert ? ~left_d : left_d;
       total_q     <= Invert ? ~total_d : total_d;
