@@ -39,8 +39,29 @@ module ond_param_gen
   localparam int unsigned IndexWidth = PosWidth + 1;
   localparam int unsigned TagDepth = 32;
   localparam int unsigned StepWidth = $clog2(2 * CoefWidth + 1);
+  localparam int unsigned DiffWidth = CoefWidth + 1;  // a difference with its borrow
+  localparam int unsigned LowWidth = DiffWidth / 2;
+  localparam int unsigned HighWidth = DiffWidth - LowWidth;
 
   typedef logic [ChainWidth-1:0] chain_t;
+  typedef logic [DiffWidth-1:0] diff_t;
+
+  // Carry-select subtract: the upper half is formed for both borrows while
+  // the lower half resolves, because a full-width ripple misses the clock.
+  function automatic diff_t subtract(diff_t minuend, diff_t subtrahend);
+    logic [LowWidth:0] low;
+    logic [HighWidth-1:0] high;
+    logic [HighWidth-1:0] high_borrowed;
+    low = {1'b0, minuend[LowWidth-1:0]} - {1'b0, subtrahend[LowWidth-1:0]};
+    high = minuend[DiffWidth-1:LowWidth] - subtrahend[DiffWidth-1:LowWidth];
+    high_borrowed = minuend[DiffWidth-1:LowWidth] - subtrahend[DiffWidth-1:LowWidth]
+        - HighWidth'(1);
+    return {low[LowWidth] ? high_borrowed : high, low[LowWidth-1:0]};
+  endfunction
+
+  function automatic coef_t p_minus(coef_t p, coef_t value);
+    return coef_t'(subtract(diff_t'(p), diff_t'(value)));
+  endfunction
   typedef logic [IndexWidth-1:0] index_t;
 
   typedef enum logic [2:0] {
@@ -511,7 +532,7 @@ module ond_param_gen
   coef_t               product_check_next;
 
   assign doubled = {r2_q, 1'b0};
-  assign doubled_less_p = doubled - {1'b0, p_q};
+  assign doubled_less_p = subtract(doubled, {1'b0, p_q});
   assign halved_sum = n_inv_q[0] ? ({1'b0, n_inv_q} + {1'b0, p_q}) : {1'b0, n_inv_q};
 
   // p * p_inv_neg mod R, one bit of p_inv_neg a cycle
@@ -698,20 +719,20 @@ module ond_param_gen
       end
 
       // Registered a cycle ahead of StInverse, which waits for the tags to drain
-      psi_last_neg_q <= p_q - psi_last_q;
+      psi_last_neg_q <= p_minus(p_q, psi_last_q);
 
       // Chain ends are formed a cycle after their first value, from
       // registers, to keep each subtract off the lane result and the
       // segment select. A chain end is read a whole segment later.
       // The first value of chain 1 in SegP is p - psi^(n-1), whose end is
       // psi^(n-1) itself.
-      one_end_q      <= p_q - one_q;
-      psi_end_q      <= p_q - psi_q;
-      inverse_end_q  <= p_q - psi_inv2_q;
+      one_end_q      <= p_minus(p_q, one_q);
+      psi_end_q      <= p_minus(p_q, psi_q);
+      inverse_end_q  <= p_minus(p_q, psi_inv2_q);
 
       end_write_q    <= 1'b0;
       if (end_write_q) begin
-        chain_end_q[end_chain_q] <= p_q - end_value_q;
+        chain_end_q[end_chain_q] <= p_minus(p_q, end_value_q);
       end
 
       // Results
