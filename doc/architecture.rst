@@ -151,10 +151,15 @@ records use the write channels. Bursts are INCR, up to 16 beats, and never
 cross 4 KB. Two burst generators, the second held inverted, produce every
 address and length. A generator takes the step into the next 4 KB page one
 cycle after the burst that ends the page, from a registered carry, so the
-page number increment never sits on the path of a burst address.
+page number increment never sits on the path of a burst address. A
+generator registers the count and width of its transfer at the start and
+multiplies them in its setup cycle, so the multiply does not follow the
+select of the request or of the staged list.
 
 Loads are unpacked in two copies and each group is checked against p and
-against the other copy before it enters the load stream. The AR registers
+against the other copy before it enters the load stream. Each copy
+registers its group size at the start, and RREADY takes the room for the
+next beat from two compares made in parallel for either outcome of the pop. The AR registers
 are compared with their copies at the handshake.
 
 A STORE does not write memory. Its groups leave the store queue with their
