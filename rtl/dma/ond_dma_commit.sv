@@ -286,7 +286,9 @@ module ond_dma_commit
   end
 
   assign entry_index_o = index_q;
-  assign read_start_o  = (commit_i && !busy) || (checked && !halt);
+  // The staging reads are held at their start while the commit is idle, so
+  // commit_i, which arrives late from the checker, never reaches them.
+  assign read_start_o  = !busy || (checked && !halt);
   assign read_enable_o = busy && !stopped_q;
   assign busy_o        = busy;
   assign started_o     = busy && (started_q || store_aw_valid_i);
