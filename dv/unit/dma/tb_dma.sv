@@ -736,6 +736,19 @@ module tb_dma;
     end
   endtask
 
+  // A load across the boundary where the lower half of the page number wraps,
+  // which the burst generators step in two registered carries
+  task automatic page_half_wrap_case();
+    longint unsigned address;
+    coef_list_t      coefs;
+    address = (64'd1 << (12 + (AxiAddrWidth - 12) / 2)) - 64'd96;
+    coefs   = random_coefs(MaxN, coef_limit(20));
+    set_traffic(80, 4);
+    load_ready_percent = 100;
+    load_case(XferLoad, address, 20, MaxN, coef_limit(CoefWidth), coefs, XferOk, MaxN,
+              "load across the page number half wrap");
+  endtask
+
   task automatic param_case();
     coef_list_t coefs;
     longint unsigned address;
@@ -2722,6 +2735,8 @@ module tb_dma;
     record_case(RespOkay, "record write again");
     $display("cycle %0d: load_sweep()", cycle);
     load_sweep();
+    $display("cycle %0d: page_half_wrap_case()", cycle);
+    page_half_wrap_case();
     $display("cycle %0d: param_case()", cycle);
     param_case();
     $display("cycle %0d: store_sweep()", cycle);
