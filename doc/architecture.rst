@@ -151,8 +151,9 @@ records use the write channels. Bursts are INCR, up to 16 beats, and never
 cross 4 KB. Two burst generators, the second held inverted, produce every
 address and length. A generator takes the step into the next 4 KB page one
 cycle after the burst that ends the page, from a registered carry, so the
-page number increment never sits on the path of a burst address. A
-generator registers the count and width of its transfer at the start and
+page number increment never sits on the path of a burst address. The upper
+half of the page number steps one cycle after the lower half, from a second
+registered carry. A generator registers the count and width of its transfer at the start and
 multiplies them in its setup cycle, so the multiply does not follow the
 select of the request or of the staged list.
 
@@ -282,8 +283,9 @@ takes a held VALID keeps the DMA in this state, which the watchdog then
 reports. No single flip of a DMA register can leave the DMA waiting on a
 subordinate that answers, and the unit test checks this for 29 registers.
 
-The staging read pointers and the prefetch queue take an outside staging
-clear one cycle late, so the abort path from the sequencer does not reach
+The staging read pointers and the prefetch queue are held at their start
+while the commit is idle, and they take an outside staging clear one cycle
+late, so neither ``commit_i`` nor the abort path from the sequencer reaches
 them. Reads run only inside a commit, which an outside clear never meets.
 
 ``progress_o`` is high in a cycle with any AXI handshake, a staging write or
