@@ -72,7 +72,18 @@ module ond_dma_unpack
   logic                    first_d;
   fill_t                   group_bits_d;
 
-  assign fill_after_pop = pop_i ? fill - group_bits : fill;
+  // Both outcomes of the pop are summed before the pop selects, because the
+  // pop decision arrives late and drives the whole buffer.
+  fill_t                   fill_popped;
+  fill_t                   push_bits;
+  fill_t                   fill_pushed;
+  fill_t                   fill_popped_pushed;
+
+  assign fill_popped = fill - group_bits;
+  assign fill_after_pop = pop_i ? fill_popped : fill;
+  assign push_bits = first ? fill_t'(AxiDataWidth) - fill_t'(skip) : fill_t'(AxiDataWidth);
+  assign fill_pushed = fill + push_bits;
+  assign fill_popped_pushed = fill_popped + push_bits;
   assign buffer_after_pop = pop_i ? (buffer >> group_bits) : buffer;
   assign inserted = first
       ? (BufferWidth'(beat_i) >> skip)
@@ -94,9 +105,8 @@ module ond_dma_unpack
       first_d = 1'b1;
     end else if (push_i) begin
       buffer_d = buffer_after_pop | inserted;
-      fill_d   = fill_after_pop + (first ? fill_t'(AxiDataWidth) - fill_t'(skip)
-                                         : fill_t'(AxiDataWidth));
-      first_d = 1'b0;
+      fill_d   = pop_i ? fill_popped_pushed : fill_pushed;
+      first_d  = 1'b0;
     end
   end
 
