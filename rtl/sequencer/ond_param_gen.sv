@@ -142,6 +142,12 @@ module ond_param_gen
   logic                                  end_write_q;
   chain_t                                end_chain_q;
   coef_t                                 end_value_q;
+  logic                                  end_finish_q;
+  chain_t                                end_finish_chain_q;
+  logic         [            LowWidth:0] end_low_q;  // lower half with its borrow
+  logic         [CoefWidth-LowWidth-1:0] end_high_value_q;
+  logic                                  double_phase_q;  // second cycle of a doubling
+  logic         [            LowWidth:0] double_low_q;  // lower half with its borrow
   logic         [         NumChains-1:0] chain_ready_q;
   coef_t                                 base_q;
   coef_t                                 stride_q;
@@ -526,13 +532,20 @@ module ond_param_gen
   end
 
   // DATAPATH
-  logic  [CoefWidth:0] doubled;
-  logic  [CoefWidth:0] doubled_less_p;
-  logic  [CoefWidth:0] halved_sum;
-  coef_t               product_check_next;
+  logic  [           CoefWidth:0] doubled;
+  logic  [           CoefWidth:0] doubled_less_p;
+  logic  [           CoefWidth:0] halved_sum;
+  coef_t                          product_check_next;
+
+  // A doubling takes two cycles. The lower half of 2 r2 - p is registered
+  // with its borrow in the first, and the upper half follows in the second,
+  // because the full-width subtract and select miss the clock.
+  logic  [DiffWidth-LowWidth-1:0] doubled_high_less_p;
 
   assign doubled = {r2_q, 1'b0};
-  assign doubled_less_p = subtract(doubled, {1'b0, p_q});
+  assign doubled_high_less_p = doubled[CoefWidth:LowWidth] - {1'b0, p_q[CoefWidth-1:LowWidth]}
+      - (DiffWidth - LowWidth)'(double_low_q[LowWidth]);
+  assign doubled_less_p = {doubled_high_less_p, double_low_q[LowWidth-1:0]};
   assign halved_sum = n_inv_q[0] ? ({1'b0, n_inv_q} + {1'b0, p_q}) : {1'b0, n_inv_q};
 
   // p * p_inv_neg mod R, one bit of p_inv_neg a cycle
@@ -573,6 +586,12 @@ module ond_param_gen
       end_write_q          <= 1'b0;
       end_chain_q          <= '0;
       end_value_q          <= '0;
+      end_finish_q         <= 1'b0;
+      end_finish_chain_q   <= '0;
+      end_low_q            <= '0;
+      end_high_value_q     <= '0;
+      double_phase_q       <= 1'b0;
+      double_low_q         <= '0;
       fail_q               <= 1'b0;
     end else begin
       unique case (state_q)
@@ -595,12 +614,14 @@ module ond_param_gen
 
         // R^2 mod p by doubling, and the Montgomery constant in the first W steps
         StDouble: begin
-          step_q <= step_q + 1'b1;
-          if (!double_done) begin
+          if (double_phase_q || double_done) begin
+            step_q <= step_q + 1'b1;
+          end
+          if (double_phase_q && !double_done) begin
             r2_q <= doubled_less_p[CoefWidth] ? doubled[CoefWidth-1:0]
                                               : doubled_less_p[CoefWidth-1:0];
           end
-          if (step_q < StepWidth'(CoefWidth)) begin
+          if (double_phase_q && step_q < StepWidth'(CoefWidth)) begin
             product_check_q <= product_check_next;
             check_multiplicand_q <= check_multiplicand_q << 1;
             check_multiplier_q <= check_multiplier_q >> 1;
@@ -718,21 +739,35 @@ module ond_param_gen
         fail_q <= 1'b1;
       end
 
+      double_phase_q     <= (state_q == StDouble) && !double_phase_q && !double_done;
+      double_low_q       <= {1'b0, doubled[LowWidth-1:0]} - {1'b0, p_q[LowWidth-1:0]};
+
       // Registered a cycle ahead of StInverse, which waits for the tags to drain
-      psi_last_neg_q <= p_minus(p_q, psi_last_q);
+      psi_last_neg_q     <= p_minus(p_q, psi_last_q);
 
       // Chain ends are formed a cycle after their first value, from
       // registers, to keep each subtract off the lane result and the
       // segment select. A chain end is read a whole segment later.
       // The first value of chain 1 in SegP is p - psi^(n-1), whose end is
       // psi^(n-1) itself.
-      one_end_q      <= p_minus(p_q, one_q);
-      psi_end_q      <= p_minus(p_q, psi_q);
-      inverse_end_q  <= p_minus(p_q, psi_inv2_q);
+      one_end_q          <= p_minus(p_q, one_q);
+      psi_end_q          <= p_minus(p_q, psi_q);
+      inverse_end_q      <= p_minus(p_q, psi_inv2_q);
 
-      end_write_q    <= 1'b0;
-      if (end_write_q) begin
-        chain_end_q[end_chain_q] <= p_minus(p_q, end_value_q);
+      // A chain end is p minus the first value, subtracted over two cycles
+      // (lower half with its borrow, then the upper half) and written in the
+      // second, because a full-width subtract misses the clock.
+      end_write_q        <= 1'b0;
+      end_finish_q       <= end_write_q;
+      end_finish_chain_q <= end_chain_q;
+      end_low_q          <= {1'b0, p_q[LowWidth-1:0]} - {1'b0, end_value_q[LowWidth-1:0]};
+      end_high_value_q   <= end_value_q[CoefWidth-1:LowWidth];
+      if (end_finish_q) begin
+        chain_end_q[end_finish_chain_q] <= {
+          p_q[CoefWidth-1:LowWidth] - end_high_value_q
+              - (CoefWidth - LowWidth)'(end_low_q[LowWidth]),
+          end_low_q[LowWidth-1:0]
+        };
       end
 
       // Results
@@ -822,7 +857,10 @@ module ond_param_gen
   `OND_ASSERT(ParamOperandSelectFollowsState, !operand_select_bad)
   `OND_ASSERT(ParamChainEndWrittenBeforeUse,
               (end_write_q && result && chain_end) |-> (result_tag.chain != end_chain_q))
-  `OND_ASSERT(ParamChainEndNotAtSegmentStart, end_write_q |-> (state_q != StSegStart))
+  `OND_ASSERT(ParamChainEndFinishedBeforeUse,
+              (end_finish_q && result && chain_end) |-> (result_tag.chain != end_finish_chain_q))
+  `OND_ASSERT(ParamChainEndNotAtSegmentStart,
+              (end_write_q || end_finish_q) |-> (state_q != StSegStart))
   `OND_ASSERT(ParamSegmentEndsSettled, (state_q == StSegStart) |-> segment_ends_settled)
   `OND_ASSERT(ParamAbortToIdle, abort_i |=> !busy_o && !set_validate_o && !done_o)
   `OND_ASSERT(ParamOneWritePerCycle, !(result && state_q == StSegStart && segment_q != SegP))
