@@ -46,8 +46,9 @@ module ond_param_gen
   typedef logic [ChainWidth-1:0] chain_t;
   typedef logic [DiffWidth-1:0] diff_t;
 
-  // Carry-select subtract: the upper half is formed for both borrows while
-  // the lower half resolves, because a full-width ripple misses the clock.
+  // Carry-select subtract for the p minus value registers. Synthesis may
+  // fold it back into one ripple, so paths that still miss the clock are
+  // split over two cycles instead.
   function automatic diff_t subtract(diff_t minuend, diff_t subtrahend);
     logic [LowWidth:0] low;
     logic [HighWidth-1:0] high;
