@@ -159,6 +159,8 @@ module ond_dma
   // staged list.
   xfer_req_t                commit_entry;
   xfer_req_t                commit_entry_copy;
+  xfer_req_t                commit_start_entry;
+  xfer_req_t                commit_start_entry_copy;
   logic                     commit_burst_start;
   logic                     burst_start;
   addr_t                    burst_req_addr;
@@ -181,12 +183,12 @@ module ond_dma
   logic                     store_burst_take;
 
   assign burst_start          = xfer_start || commit_burst_start;
-  assign burst_req_addr       = commit_busy ? commit_entry.addr : xfer_req_i.addr;
-  assign burst_req_width      = commit_busy ? commit_entry.width : xfer_req_i.width;
-  assign burst_req_count      = commit_busy ? commit_entry.count : xfer_req_i.count;
-  assign burst_req_addr_copy  = commit_busy ? commit_entry_copy.addr : xfer_req_i.addr;
-  assign burst_req_width_copy = commit_busy ? commit_entry_copy.width : xfer_req_i.width;
-  assign burst_req_count_copy = commit_busy ? commit_entry_copy.count : xfer_req_i.count;
+  assign burst_req_addr       = commit_busy ? commit_start_entry.addr : xfer_req_i.addr;
+  assign burst_req_width      = commit_busy ? commit_start_entry.width : xfer_req_i.width;
+  assign burst_req_count      = commit_busy ? commit_start_entry.count : xfer_req_i.count;
+  assign burst_req_addr_copy  = commit_busy ? commit_start_entry_copy.addr : xfer_req_i.addr;
+  assign burst_req_width_copy = commit_busy ? commit_start_entry_copy.width : xfer_req_i.width;
+  assign burst_req_count_copy = commit_busy ? commit_start_entry_copy.count : xfer_req_i.count;
 
   ond_dma_burst #(
       .Invert(1'b0)
@@ -366,6 +368,7 @@ module ond_dma
   logic [EntryIndexWidth-1:0] staged_entries;
   logic [EntryIndexWidth-1:0] staged_entries_copy;
   logic [                2:0] commit_entry_index;
+  logic [                2:0] commit_start_index;
   logic                       commit_read_start;
   logic                       commit_read_enable;
   logic                       beat_valid;
@@ -381,34 +384,37 @@ module ond_dma
   assign stage_clear = stage_clear_i || (abort_i && !commit_busy);
 
   ond_dma_stage u_stage (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (stage_clear),
-      .start_i        (xfer_start && (xfer_req_i.kind == XferStore)),
-      .req_i          (xfer_req_i),
-      .running_i      (store_running),
-      .group_valid_i  (!store_fifo_empty),
-      .group_data_i   (store_fifo_head.data),
-      .group_poison_i (store_fifo_head.poison | head_residue_bad),
-      .group_take_o   (group_take),
-      .complete_o     (stage_complete),
-      .store_bad_o    (store_bad),
-      .staged_bad_o   (staged_bad),
-      .write_o        (stage_write),
-      .dup_error_o    (stage_dup_error),
-      .entries_o      (staged_entries),
-      .entries_copy_o (staged_entries_copy),
-      .entry_index_i  (commit_entry_index),
-      .entry_o        (commit_entry),
-      .entry_copy_o   (commit_entry_copy),
-      .read_start_i   (commit_read_start),
-      .read_enable_i  (commit_read_enable),
-      .beat_valid_o   (beat_valid),
-      .beat_word_o    (beat_word),
-      .beat_double_o  (beat_double),
-      .beat_pop_i     (beat_pop),
-      .read_done_o    (stage_read_done),
-      .pointer_error_o(stage_pointer_error)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (stage_clear),
+      .start_i           (xfer_start && (xfer_req_i.kind == XferStore)),
+      .req_i             (xfer_req_i),
+      .running_i         (store_running),
+      .group_valid_i     (!store_fifo_empty),
+      .group_data_i      (store_fifo_head.data),
+      .group_poison_i    (store_fifo_head.poison | head_residue_bad),
+      .group_take_o      (group_take),
+      .complete_o        (stage_complete),
+      .store_bad_o       (store_bad),
+      .staged_bad_o      (staged_bad),
+      .write_o           (stage_write),
+      .dup_error_o       (stage_dup_error),
+      .entries_o         (staged_entries),
+      .entries_copy_o    (staged_entries_copy),
+      .entry_index_i     (commit_entry_index),
+      .entry_o           (commit_entry),
+      .entry_copy_o      (commit_entry_copy),
+      .start_index_i     (commit_start_index),
+      .start_entry_o     (commit_start_entry),
+      .start_entry_copy_o(commit_start_entry_copy),
+      .read_start_i      (commit_read_start),
+      .read_enable_i     (commit_read_enable),
+      .beat_valid_o      (beat_valid),
+      .beat_word_o       (beat_word),
+      .beat_double_o     (beat_double),
+      .beat_pop_i        (beat_pop),
+      .read_done_o       (stage_read_done),
+      .pointer_error_o   (stage_pointer_error)
   );
 
   // COMMIT
@@ -436,6 +442,7 @@ module ond_dma
       .entries_i           (staged_entries),
       .entries_copy_i      (staged_entries_copy),
       .entry_index_o       (commit_entry_index),
+      .start_index_o       (commit_start_index),
       .entry_i             (commit_entry),
       .entry_copy_i        (commit_entry_copy),
       .staged_bad_i        (staged_bad),
@@ -711,6 +718,9 @@ module ond_dma
   `OND_ASSERT(OneBurstOwner, !(load_burst_take && store_burst_take))
   `OND_ASSERT(OneBeatReader, !(write_beat_pop && check_beat_pop))
   `OND_ASSERT(NoRestartWithValidHeld, flush_clear |-> !valid_held)
+  `OND_ASSERT(
+      CommitStartEntryCurrent,
+      commit_burst_start |-> ((commit_start_entry == commit_entry) && (commit_start_entry_copy == commit_entry_copy)))
   `OND_ASSERT(
       NoIssueDuringFlush,
       flush_q |-> !(load_burst_take || store_burst_take || desc_req_ready_o || rec_req_ready_o))

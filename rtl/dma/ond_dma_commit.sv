@@ -8,53 +8,54 @@ module ond_dma_commit
     localparam int unsigned BeatCountWidth  = BitCountWidth - 3 - LogBeatBytes + 1,
     localparam int unsigned EntryIndexWidth = $clog2(MaxCommands + 1)
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               commit_i,
-    input  logic                               abort_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic commit_i,
+    input logic abort_i,
     // staged list
-    input  logic         [EntryIndexWidth-1:0] entries_i,
-    input  logic         [EntryIndexWidth-1:0] entries_copy_i,
-    output logic         [                2:0] entry_index_o,
-    input  xfer_req_t                          entry_i,
-    input  xfer_req_t                          entry_copy_i,
-    input  logic                               staged_bad_i,
-    input  logic                               read_done_i,
-    input  logic                               pointer_error_i,
-    output logic                               read_start_o,
-    output logic                               read_enable_o,
-    input  logic                               beat_valid_i,
-    input  logic                               beat_double_i,
-    output logic                               beat_pop_o,            // read-back pass
+    input logic [EntryIndexWidth-1:0] entries_i,
+    input logic [EntryIndexWidth-1:0] entries_copy_i,
+    output logic [2:0] entry_index_o,
+    output logic [2:0] start_index_o,  // entry of the next burst start
+    input xfer_req_t entry_i,
+    input xfer_req_t entry_copy_i,
+    input logic staged_bad_i,
+    input logic read_done_i,
+    input logic pointer_error_i,
+    output logic read_start_o,
+    output logic read_enable_o,
+    input logic beat_valid_i,
+    input logic beat_double_i,
+    output logic beat_pop_o,  // read-back pass
     // burst generator copies
-    output logic                               burst_start_o,
-    input  logic                               burst_valid_i,
-    input  logic                               burst_valid_copy_i,
-    input  logic                               burst_pending_i,
-    input  logic                               burst_pending_copy_i,
-    input  logic         [ BeatCountWidth-1:0] burst_beats_i,
-    input  logic         [ BeatCountWidth-1:0] burst_beats_copy_i,
+    output logic burst_start_o,
+    input logic burst_valid_i,
+    input logic burst_valid_copy_i,
+    input logic burst_pending_i,
+    input logic burst_pending_copy_i,
+    input logic [BeatCountWidth-1:0] burst_beats_i,
+    input logic [BeatCountWidth-1:0] burst_beats_copy_i,
     // write side
-    input  logic                               store_detect_i,
-    input  logic                               count_mismatch_i,
-    input  logic                               b_error_i,
-    input  logic         [                1:0] b_error_resp_i,
-    input  logic         [                2:0] b_error_command_i,
-    input  logic                               strobe_sent_i,
-    input  logic                               store_busy_i,
-    input  logic                               store_active_i,        // a STORE burst is open
-    input  logic         [                2:0] store_command_i,
-    input  logic                               store_aw_valid_i,
+    input logic store_detect_i,
+    input logic count_mismatch_i,
+    input logic b_error_i,
+    input logic [1:0] b_error_resp_i,
+    input logic [2:0] b_error_command_i,
+    input logic strobe_sent_i,
+    input logic store_busy_i,
+    input logic store_active_i,  // a STORE burst is open
+    input logic [2:0] store_command_i,
+    input logic store_aw_valid_i,
     // outcome
-    output logic                               busy_o,
-    output logic                               started_o,             // first AW issued
-    output logic                               issue_o,               // bursts may be taken
-    output logic                               stop_o,
-    output logic                               detect_o,
-    output logic                               done_o,
-    output xfer_status_e                       status_o,
-    output logic                               partial_o,
-    output logic         [                2:0] command_o
+    output logic busy_o,
+    output logic started_o,  // first AW issued
+    output logic issue_o,  // bursts may be taken
+    output logic stop_o,
+    output logic detect_o,
+    output logic done_o,
+    output xfer_status_e status_o,
+    output logic partial_o,
+    output logic [2:0] command_o
 );
 
   typedef enum logic [2:0] {
@@ -286,6 +287,7 @@ module ond_dma_commit
   end
 
   assign entry_index_o = index_q;
+  assign start_index_o = (state_q == CommitIssue) ? index_q + 3'd1 : index_q;
   // The staging reads are held at their start while the commit is idle, so
   // commit_i, which arrives late from the checker, never reaches them.
   assign read_start_o  = !busy || (checked && !halt);

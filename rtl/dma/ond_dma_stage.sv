@@ -13,18 +13,18 @@ module ond_dma_stage
     input  logic                            clk_i,
     input  logic                            rst_ni,
     // staging of one STORE
-    input  logic                            clear_i,         // forget every staged STORE
+    input  logic                            clear_i,             // forget every staged STORE
     input  logic                            start_i,
     input  xfer_req_t                       req_i,
-    input  logic                            running_i,       // store running, no abort
+    input  logic                            running_i,           // store running, no abort
     input  logic                            group_valid_i,
     input  coef_t     [       NumLanes-1:0] group_data_i,
     input  logic      [       NumLanes-1:0] group_poison_i,
     output logic                            group_take_o,
-    output logic                            complete_o,      // every beat staged
-    output logic                            store_bad_o,     // this STORE had a detection
-    output logic                            staged_bad_o,    // some staged STORE had one
-    output logic                            write_o,         // staging write this cycle
+    output logic                            complete_o,          // every beat staged
+    output logic                            store_bad_o,         // this STORE had a detection
+    output logic                            staged_bad_o,        // some staged STORE had one
+    output logic                            write_o,             // staging write this cycle
     output logic                            dup_error_o,
     // staged list, read by the commit
     output logic      [EntryIndexWidth-1:0] entries_o,
@@ -32,14 +32,17 @@ module ond_dma_stage
     input  logic      [                2:0] entry_index_i,
     output xfer_req_t                       entry_o,
     output xfer_req_t                       entry_copy_o,
+    input  logic      [                2:0] start_index_i,
+    output xfer_req_t                       start_entry_o,       // registered
+    output xfer_req_t                       start_entry_copy_o,
     // staged beats in order, read by the commit
     input  logic                            read_start_i,
     input  logic                            read_enable_i,
     output logic                            beat_valid_o,
-    output logic      [      WordWidth-1:0] beat_word_o,     // {strobes, data}
+    output logic      [      WordWidth-1:0] beat_word_o,         // {strobes, data}
     output logic                            beat_double_o,
     input  logic                            beat_pop_i,
-    output logic                            read_done_o,     // every staged beat read
+    output logic                            read_done_o,         // every staged beat read
     output logic                            pointer_error_o
 );
 
@@ -356,6 +359,25 @@ module ond_dma_stage
   assign entries_copy_o = ~entries_copy_q;
   assign entry_o        = list_q[entry_index_i];
   assign entry_copy_o   = ~list_copy_q[entry_index_i];
+
+  // The entry that starts the burst generators is selected a cycle ahead
+  // and registered in both copies, so the list select does not reach the
+  // generators.
+  xfer_req_t start_entry_q;
+  xfer_req_t start_entry_copy_q;  // inverted
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_entry_q      <= '0;
+      start_entry_copy_q <= '1;
+    end else begin
+      start_entry_q      <= list_q[start_index_i];
+      start_entry_copy_q <= list_copy_q[start_index_i];
+    end
+  end
+
+  assign start_entry_o      = start_entry_q;
+  assign start_entry_copy_o = ~start_entry_copy_q;
 
   // STAGING READ
   // Reads run ahead of the W channel into a short queue, enough to cover the
