@@ -190,7 +190,8 @@ start again from the first beat, and the commit walks the list in staging
 order:
 
 - For each STORE the two burst generators start from the two copies of the
-  list entry, so every burst address comes from two independent paths.
+  list entry, so every burst address comes from two independent paths. The
+  entry is selected a cycle ahead and registered in both copies.
 - W beats are read from staging three words ahead of the W register. This
   hides the RAM's read latency, and a stream with WREADY high moves a beat
   every cycle.
