@@ -41,23 +41,31 @@ module ond_param_gen
   localparam int unsigned StepWidth = $clog2(2 * CoefWidth + 1);
   localparam int unsigned DiffWidth = CoefWidth + 1;  // a difference with its borrow
   localparam int unsigned LowWidth = DiffWidth / 2;
-  localparam int unsigned HighWidth = DiffWidth - LowWidth;
 
   typedef logic [ChainWidth-1:0] chain_t;
   typedef logic [DiffWidth-1:0] diff_t;
 
-  // Carry-select subtract for the p minus value registers. Synthesis may
-  // fold it back into one ripple, so paths that still miss the clock are
-  // split over two cycles instead.
+  // Subtract through a parallel-prefix carry network written out in gates,
+  // so that its depth grows with log2 of the width. Synthesis turns a plain
+  // subtract here into a ripple that misses the clock.
   function automatic diff_t subtract(diff_t minuend, diff_t subtrahend);
-    logic [LowWidth:0] low;
-    logic [HighWidth-1:0] high;
-    logic [HighWidth-1:0] high_borrowed;
-    low = {1'b0, minuend[LowWidth-1:0]} - {1'b0, subtrahend[LowWidth-1:0]};
-    high = minuend[DiffWidth-1:LowWidth] - subtrahend[DiffWidth-1:LowWidth];
-    high_borrowed = minuend[DiffWidth-1:LowWidth] - subtrahend[DiffWidth-1:LowWidth]
-        - HighWidth'(1);
-    return {low[LowWidth] ? high_borrowed : high, low[LowWidth-1:0]};
+    diff_t carry_generate;
+    diff_t carry_propagate;
+    diff_t half_sum;
+    diff_t difference;
+    carry_generate = minuend & ~subtrahend;
+    carry_propagate = minuend | ~subtrahend;
+    half_sum = minuend ^ ~subtrahend;
+    carry_generate[0] = carry_generate[0] | carry_propagate[0];  // carry in of the negation
+    for (int distance = 1; distance < DiffWidth; distance = distance * 2) begin
+      for (int position = DiffWidth - 1; position >= distance; position--) begin
+        carry_generate[position] = carry_generate[position]
+            | (carry_propagate[position] & carry_generate[position-distance]);
+        carry_propagate[position] = carry_propagate[position] & carry_propagate[position-distance];
+      end
+    end
+    difference = half_sum ^ {carry_generate[DiffWidth-2:0], 1'b1};
+    return difference;
   endfunction
 
   function automatic coef_t p_minus(coef_t p, coef_t value);
@@ -147,8 +155,6 @@ module ond_param_gen
   chain_t                                end_finish_chain_q;
   logic         [            LowWidth:0] end_low_q;  // lower half with its borrow
   logic         [CoefWidth-LowWidth-1:0] end_high_value_q;
-  logic                                  double_phase_q;  // second cycle of a doubling
-  logic         [            LowWidth:0] double_low_q;  // lower half with its borrow
   logic         [         NumChains-1:0] chain_ready_q;
   coef_t                                 base_q;
   coef_t                                 stride_q;
@@ -533,20 +539,13 @@ module ond_param_gen
   end
 
   // DATAPATH
-  logic  [           CoefWidth:0] doubled;
-  logic  [           CoefWidth:0] doubled_less_p;
-  logic  [           CoefWidth:0] halved_sum;
-  coef_t                          product_check_next;
-
-  // A doubling takes two cycles. The lower half of 2 r2 - p is registered
-  // with its borrow in the first, and the upper half follows in the second,
-  // because the full-width subtract and select miss the clock.
-  logic  [DiffWidth-LowWidth-1:0] doubled_high_less_p;
+  logic  [CoefWidth:0] doubled;
+  logic  [CoefWidth:0] doubled_less_p;
+  logic  [CoefWidth:0] halved_sum;
+  coef_t               product_check_next;
 
   assign doubled = {r2_q, 1'b0};
-  assign doubled_high_less_p = doubled[CoefWidth:LowWidth] - {1'b0, p_q[CoefWidth-1:LowWidth]}
-      - (DiffWidth - LowWidth)'(double_low_q[LowWidth]);
-  assign doubled_less_p = {doubled_high_less_p, double_low_q[LowWidth-1:0]};
+  assign doubled_less_p = subtract(doubled, {1'b0, p_q});
   assign halved_sum = n_inv_q[0] ? ({1'b0, n_inv_q} + {1'b0, p_q}) : {1'b0, n_inv_q};
 
   // p * p_inv_neg mod R, one bit of p_inv_neg a cycle
@@ -591,8 +590,6 @@ module ond_param_gen
       end_finish_chain_q   <= '0;
       end_low_q            <= '0;
       end_high_value_q     <= '0;
-      double_phase_q       <= 1'b0;
-      double_low_q         <= '0;
       fail_q               <= 1'b0;
     end else begin
       unique case (state_q)
@@ -615,14 +612,12 @@ module ond_param_gen
 
         // R^2 mod p by doubling, and the Montgomery constant in the first W steps
         StDouble: begin
-          if (double_phase_q || double_done) begin
-            step_q <= step_q + 1'b1;
-          end
-          if (double_phase_q && !double_done) begin
+          step_q <= step_q + 1'b1;
+          if (!double_done) begin
             r2_q <= doubled_less_p[CoefWidth] ? doubled[CoefWidth-1:0]
                                               : doubled_less_p[CoefWidth-1:0];
           end
-          if (double_phase_q && step_q < StepWidth'(CoefWidth)) begin
+          if (step_q < StepWidth'(CoefWidth)) begin
             product_check_q <= product_check_next;
             check_multiplicand_q <= check_multiplicand_q << 1;
             check_multiplier_q <= check_multiplier_q >> 1;
@@ -740,8 +735,6 @@ module ond_param_gen
         fail_q <= 1'b1;
       end
 
-      double_phase_q     <= (state_q == StDouble) && !double_phase_q && !double_done;
-      double_low_q       <= {1'b0, doubled[LowWidth-1:0]} - {1'b0, p_q[LowWidth-1:0]};
 
       // Registered a cycle ahead of StInverse, which waits for the tags to drain
       psi_last_neg_q     <= p_minus(p_q, psi_last_q);
