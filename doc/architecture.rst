@@ -135,10 +135,11 @@ running products. A segment first forms base^1 to base^16 one after another,
 then each chain steps by base^16. Every chain runs one step past its
 segment and must land on the negation of its own first value (psi^n = -1,
 omega^(n/2) = -1, psi^-n = -1), so a wrong root or a fault in any step is
-caught. Each doubling takes two cycles, with the lower half of 2 r - p and
-its borrow registered in the first. The end value of a chain, p minus its
-first value, is subtracted from registers over the two cycles after the
-first value arrives in the same way, and the operand
+caught. The doubling subtracts p through a parallel-prefix borrow network
+written out in gates, because synthesis makes a plain subtract there into a
+ripple that misses the clock. The end value of a chain, p minus its first
+value, is subtracted from registers over the two cycles after the first
+value arrives (the lower half with its borrow first), and the operand
 select of lane 0 comes from a registered decode of the next state that is
 compared with the state in every cycle. A set at n = 1024 takes about 3,400
 cycles. The set stays invalid
