@@ -76,16 +76,21 @@ module ond_dma_queue #(
   assign entry_in = {~write_ptr_copy_q, data_i};
 
   if (Depth >= 3) begin : gen_head_register
-    logic [TagWidth+Width-1:0] head_q;
-    logic                      head_valid_q;
-    logic [TagWidth+Width-1:0] inner_head;
-    logic                      inner_empty;
-    logic                      inner_full;
-    logic [ $clog2(Depth)-1:0] inner_count;
-    logic                      head_free;
-    logic                      inner_push;
-    logic                      inner_pop;
-    logic                      head_load_direct;
+    // The FIFO behind the head is rounded up to a power of two, so that no
+    // pointer value reads past its storage. It never holds more than
+    // Depth - 1 entries.
+    localparam int unsigned InnerDepth = 1 << $clog2(Depth - 1);
+
+    logic [      TagWidth+Width-1:0] head_q;
+    logic                            head_valid_q;
+    logic [      TagWidth+Width-1:0] inner_head;
+    logic                            inner_empty;
+    logic                            inner_full;
+    logic [$clog2(InnerDepth+1)-1:0] inner_count;
+    logic                            head_free;
+    logic                            inner_push;
+    logic                            inner_pop;
+    logic                            head_load_direct;
 
     assign head_free        = !head_valid_q || pop_i;
     assign inner_pop        = head_free && !inner_empty;
@@ -94,7 +99,7 @@ module ond_dma_queue #(
 
     ond_fifo #(
         .Width(TagWidth + Width),
-        .Depth(Depth - 1)
+        .Depth(InnerDepth)
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -133,6 +138,7 @@ module ond_dma_queue #(
 
     `OND_ASSERT(QueueHeadFilledFirst, inner_empty || head_valid_q)
     `OND_ASSERT(QueueInnerNoOverflow, !(inner_push && inner_full && !inner_pop))
+    `OND_ASSERT(QueueInnerBounded, inner_count <= ($clog2(InnerDepth + 1))'(Depth - 1))
   end else begin : gen_plain
     ond_fifo #(
         .Width(TagWidth + Width),
