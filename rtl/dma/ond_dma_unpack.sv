@@ -85,9 +85,15 @@ module ond_dma_unpack
   assign fill_pushed = fill + push_bits;
   assign fill_popped_pushed = fill_popped + push_bits;
   assign buffer_after_pop = pop_i ? (buffer >> group_bits) : buffer;
+  // The beat is shifted into place for both outcomes of the pop as well.
+  buffer_t inserted_popped;
+  buffer_t inserted_kept;
+
+  assign inserted_popped = BufferWidth'(beat_i) << fill_popped;
+  assign inserted_kept = BufferWidth'(beat_i) << fill;
   assign inserted = first
       ? (BufferWidth'(beat_i) >> skip)
-      : (BufferWidth'(beat_i) << fill_after_pop);
+      : (pop_i ? inserted_popped : inserted_kept);
 
   always_comb begin
     buffer_d = buffer_after_pop;
