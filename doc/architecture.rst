@@ -162,8 +162,10 @@ select of the request or of the staged list.
 
 Loads are unpacked in two copies and each group is checked against p and
 against the other copy before it enters the load stream. Each copy
-registers its group size at the start, and RREADY takes the room for the
-next beat from two compares made in parallel for either outcome of the pop. The AR registers
+registers its group size at the start. The new fill, the shifted beat and
+the room for the next beat are each formed for both outcomes of the pop,
+which only selects among them, because it is decided late and drives the
+whole buffer. The AR registers
 are compared with their copies at the handshake.
 
 A STORE does not write memory. Its groups leave the store queue with their
@@ -269,8 +271,9 @@ which carries a lap bit, and the tag of the head must equal an inverted copy
 of the read pointer. A stray FIFO pointer therefore shows as a wrong tag as
 soon as the entry reaches the head, and the count is compared with its copy
 in every cycle. From a depth of three the head is held in a register in
-front of a FIFO one entry shorter, which keeps the FIFO read select off the
-paths that start at the head without changing occupancy or latency. The AW,
+front of the FIFO, which keeps the FIFO read select off the paths that
+start at the head without changing occupancy or latency. That FIFO is
+rounded up to a power of two and never holds more than the depth less one. The AW,
 W, record and descriptor flags have inverted copies. When the descriptor flag and its copy disagree, ``desc_fault`` is
 raised and both are set again from whether a descriptor burst is still owed.
 The ring manager discards the descriptor in flight, or counts the fault as
