@@ -238,6 +238,8 @@ module tb_dma;
   int unsigned ready_percent_aw;
   int unsigned ready_percent_w;
   bit          w_hold;  // WREADY low while set
+  bit          aw_hold;  // AWREADY low while set
+  bit          ar_hold;  // ARREADY low while set
   bit          w_flipped;  // the W register was flipped on purpose
   int unsigned valid_percent_r;
   int unsigned valid_percent_b;
@@ -348,7 +350,7 @@ module tb_dma;
         reads_outstanding++;
         ar_count++;
       end
-      arready <= chance(ready_percent_ar);
+      arready <= !ar_hold && chance(ready_percent_ar);
 
       if (rvalid && rready) begin
         r_beats_taken++;
@@ -440,7 +442,7 @@ module tb_dma;
         aw_count++;
         aw_beats += awlen + 1;
       end
-      awready <= chance(ready_percent_aw);
+      awready <= !aw_hold && chance(ready_percent_aw);
 
       // A beat first seen two cycles after abort rose was loaded under abort
       w_new = wvalid && (!wvalid_prev || wready_prev);
@@ -732,6 +734,19 @@ module tb_dma;
                   "load width %0d at %0h", width, address));
       end
     end
+  endtask
+
+  // A load across the boundary where the lower half of the page number wraps,
+  // which the burst generators step in two registered carries
+  task automatic page_half_wrap_case();
+    longint unsigned address;
+    coef_list_t      coefs;
+    address = (64'd1 << (12 + (AxiAddrWidth - 12) / 2)) - 64'd96;
+    coefs   = random_coefs(MaxN, coef_limit(20));
+    set_traffic(80, 4);
+    load_ready_percent = 100;
+    load_case(XferLoad, address, 20, MaxN, coef_limit(CoefWidth), coefs, XferOk, MaxN,
+              "load across the page number half wrap");
   endtask
 
   task automatic param_case();
@@ -1501,7 +1516,8 @@ module tb_dma;
     FlipWRegister,      // W data register while WVALID waits
     FlipStagingDouble,
     FlipStagingSingle,
-    FlipResponseCount
+    FlipResponseCount,
+    FlipResponsePointer  // FIFO read pointer under the response queue check
   } commit_flip_e;
 
   logic [AxiAddrWidth-1:0] flip_aw_addr;
@@ -1621,6 +1637,14 @@ module tb_dma;
             #1;
             release u_dma.u_write.u_response_queue.count_copy_q;
           end
+          FlipResponsePointer: begin
+            @(negedge clk);
+            while (writes_outstanding < 2) begin
+              @(negedge clk);
+            end
+            u_dma.u_write.u_response_queue.gen_head_register.u_fifo.read_ptr_q[0] =
+                ~u_dma.u_write.u_response_queue.gen_head_register.u_fifo.read_ptr_q[0];
+          end
           default: begin
           end
         endcase
@@ -1685,6 +1709,142 @@ module tb_dma;
               "load after a read count flip");
   endtask
 
+  // VALID HELD THROUGH A COUNT FLIP
+  // A count copy is flipped while the memory holds READY low for HoldCycles
+  // under a raised AWVALID or ARVALID. The VALID and its payload must stay
+  // until the handshake, the counts must not restart while it waits, no new
+  // address may go out before they restart, and an accepted AW still gets
+  // exactly AWLEN + 1 W beats.
+  localparam int unsigned HoldCycles = 200;
+
+  task automatic hold_flip_case(bit on_read);
+    xfer_status_e                    status;
+    logic                            partial;
+    logic         [             2:0] command;
+    int unsigned                     dup_before;
+    int unsigned                     address_count;
+    int unsigned                     strobed_at_flip;
+    int unsigned                     new_addresses;
+    logic         [AxiAddrWidth+7:0] held_payload;
+    bit                              held_ok;
+    bit                              restarted;
+    longint unsigned                 address;
+    coef_list_t                      coefs;
+    string                           name;
+    name = on_read ? "ARVALID held through a count flip" : "AWVALID held through a count flip";
+    dup_before = err_dup_count;
+    set_traffic(80, 6);
+    if (on_read) begin
+      address = random_address(1'b0);
+      coefs   = random_coefs(MaxN, coef_limit(20));
+      pack_into(mem, address, 20, coefs);
+      load_ready_percent = 80;
+      start_transfer(XferLoad, address, 20, MaxN, coef_limit(CoefWidth));
+      @(negedge clk);
+      while (ar_count == 0 || reads_outstanding < 1) begin
+        @(negedge clk);
+      end
+      ar_hold = 1'b1;
+      @(negedge clk);
+      while (!(arvalid && !arready)) begin
+        @(negedge clk);
+      end
+      held_payload  = {araddr, arlen};
+      address_count = ar_count;
+      flip_count = 3'(u_dma.u_read.u_queue.count_copy_q);
+      flip_count[0] = ~flip_count[0];
+      force u_dma.u_read.u_queue.count_copy_q = $bits(
+          u_dma.u_read.u_queue.count_copy_q
+      )'(flip_count);
+      #1;
+      release u_dma.u_read.u_queue.count_copy_q;
+    end else begin
+      new_job();
+      watch_reset();
+      stage_store(random_address(1'b0), 20, MaxN, 6, '1, status);
+      job_snapshot();
+      fork
+        run_commit(status, partial, command);
+        begin
+          @(negedge clk);
+          while (aw_count == 0 || writes_outstanding < 1) begin
+            @(negedge clk);
+          end
+          aw_hold = 1'b1;
+          @(negedge clk);
+          while (!(awvalid && !awready)) begin
+            @(negedge clk);
+          end
+        end
+      join_any
+      held_payload  = {awaddr, awlen};
+      address_count = aw_count;
+      flip_count = 3'(u_dma.u_write.u_response_queue.count_copy_q);
+      flip_count[0] = ~flip_count[0];
+      force u_dma.u_write.u_response_queue.count_copy_q = $bits(
+          u_dma.u_write.u_response_queue.count_copy_q
+      )'(flip_count);
+      #1;
+      release u_dma.u_write.u_response_queue.count_copy_q;
+
+      // The detection is registered at the next edge, so a beat loaded at
+      // that edge was chosen before it and may still carry strobes.
+      @(negedge clk);
+      check(u_dma.flush_q, {name, ": counts flushed a cycle after the flip"});
+      strobed_at_flip = w_strobed_beats + ((wvalid && wstrb != '0) ? 1 : 0);
+    end
+
+    // READY held low
+    held_ok   = 1'b1;
+    restarted = 1'b0;
+    repeat (HoldCycles) begin
+      @(negedge clk);
+      if (on_read) begin
+        held_ok &= arvalid && ({araddr, arlen} == held_payload);
+      end else begin
+        held_ok &= awvalid && ({awaddr, awlen} == held_payload);
+      end
+      restarted |= !u_dma.flush_q;
+    end
+    check(held_ok, {name, ": VALID and payload held while READY is low"});
+    check(!restarted, {name, ": no count restart while VALID is held"});
+    check(err_dup_count > dup_before, {name, ": duplicate detector"});
+
+    // Handshake, then nothing new until the counts restart
+    ar_hold = 1'b0;
+    aw_hold = 1'b0;
+    new_addresses = 0;
+    while (u_dma.flush_q) begin
+      @(negedge clk);
+      if (on_read) begin
+        new_addresses = ar_count - address_count;
+      end else begin
+        new_addresses = aw_count - address_count;
+      end
+    end
+    check(new_addresses == 1, $sformatf("%s: %0d addresses during the flush, the held one only",
+                                        name, new_addresses));
+    if (on_read) begin
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      wait_idle();
+      load_seen.delete();
+      set_traffic(100, 4);
+      load_case(XferLoad, address, 20, 256, coef_limit(CoefWidth), coefs, XferOk, 256,
+                {"load after ", name});
+    end else begin
+      wait fork;
+      wait_idle();
+      check(status == XferMismatch, $sformatf("%s: status %s", name, status.name()));
+      check_commit_bus(name);
+      check(w_strobed_beats <= strobed_at_flip, {name, ": no strobe after the detection"});
+      check_memory(MemoryOldOrNew, name);
+      set_traffic(100, 4);
+      store_job(1, 1'b0, {"store after ", name});
+    end
+  endtask
+
   // NO HANG AFTER ANY FLIP
   // One flip of a control register or count during a commit beside a
   // descriptor fetch and a record write. Whatever the flip does to the bus,
@@ -1723,10 +1883,10 @@ module tb_dma;
       3: return "u_write.w_beat_q";
       4: return "u_write.rec_busy_q";
       5: return "u_write.rec_open_q";
-      6: return "u_write.u_write_queue.count_q";
-      7: return "u_write.u_response_queue.count_q";
+      6: return "u_write.u_write_queue.gen_head_register.u_fifo.count_q";
+      7: return "u_write.u_response_queue.gen_head_register.u_fifo.count_q";
       8: return "u_write.store_bursts_q";
-      9: return "u_read.u_queue.count_q";
+      9: return "u_read.u_queue.gen_head_register.u_fifo.count_q";
       10: return "u_read.load_bursts_q";
       11: return "u_read.ar_valid_q";
       12: return "u_read.desc_open_q";
@@ -1736,14 +1896,14 @@ module tb_dma;
       16: return "flush_q";
       17: return "u_store_fifo.count_copy_q";
       18: return "u_commit.index_q";
-      19: return "u_write.u_write_queue.read_ptr_q";
+      19: return "u_write.u_write_queue.gen_head_register.u_fifo.read_ptr_q";
       20: return "u_read.desc_fill_q";
       21: return "u_write.aw_kind_q";
       22: return "u_commit.stopped_q";
       23: return "u_stage.entries_q";
-      24: return "u_stage.u_prefetch.count_q";
-      25: return "u_write.u_response_queue.write_ptr_q";
-      26: return "u_read.u_queue.read_ptr_q";
+      24: return "u_stage.u_prefetch.gen_head_register.u_fifo.count_q";
+      25: return "u_write.u_response_queue.gen_head_register.u_fifo.write_ptr_q";
+      26: return "u_read.u_queue.gen_head_register.u_fifo.read_ptr_q";
       27: return "store_flush_q";
       28: return "u_write.w_last_q";
       default: return "u_write.aw_bad_q";
@@ -1758,10 +1918,19 @@ module tb_dma;
       3: u_dma.u_write.w_beat_q[0] = ~u_dma.u_write.w_beat_q[0];
       4: u_dma.u_write.rec_busy_q = ~u_dma.u_write.rec_busy_q;
       5: u_dma.u_write.rec_open_q = ~u_dma.u_write.rec_open_q;
-      6: u_dma.u_write.u_write_queue.count_q[0] = ~u_dma.u_write.u_write_queue.count_q[0];
-      7: u_dma.u_write.u_response_queue.count_q[0] = ~u_dma.u_write.u_response_queue.count_q[0];
+      6: begin
+        u_dma.u_write.u_write_queue.gen_head_register.u_fifo.count_q[0] =
+            ~u_dma.u_write.u_write_queue.gen_head_register.u_fifo.count_q[0];
+      end
+      7: begin
+        u_dma.u_write.u_response_queue.gen_head_register.u_fifo.count_q[0] =
+            ~u_dma.u_write.u_response_queue.gen_head_register.u_fifo.count_q[0];
+      end
       8: u_dma.u_write.store_bursts_q[0] = ~u_dma.u_write.store_bursts_q[0];
-      9: u_dma.u_read.u_queue.count_q[0] = ~u_dma.u_read.u_queue.count_q[0];
+      9: begin
+        u_dma.u_read.u_queue.gen_head_register.u_fifo.count_q[0] =
+            ~u_dma.u_read.u_queue.gen_head_register.u_fifo.count_q[0];
+      end
       10: u_dma.u_read.load_bursts_q[0] = ~u_dma.u_read.load_bursts_q[0];
       11: u_dma.u_read.ar_valid_q = ~u_dma.u_read.ar_valid_q;
       12: u_dma.u_read.desc_open_q = ~u_dma.u_read.desc_open_q;
@@ -1771,15 +1940,26 @@ module tb_dma;
       16: u_dma.flush_q = ~u_dma.flush_q;
       17: u_dma.u_store_fifo.count_copy_q[0] = ~u_dma.u_store_fifo.count_copy_q[0];
       18: u_dma.u_commit.index_q[0] = ~u_dma.u_commit.index_q[0];
-      19: u_dma.u_write.u_write_queue.read_ptr_q[0] = ~u_dma.u_write.u_write_queue.read_ptr_q[0];
+      19: begin
+        u_dma.u_write.u_write_queue.gen_head_register.u_fifo.read_ptr_q[0] =
+            ~u_dma.u_write.u_write_queue.gen_head_register.u_fifo.read_ptr_q[0];
+      end
       20: u_dma.u_read.desc_fill_q = ~u_dma.u_read.desc_fill_q;
       21: u_dma.u_write.aw_kind_q = type (u_dma.u_write.aw_kind_q)'(!u_dma.u_write.aw_kind_q);
       22: u_dma.u_commit.stopped_q = ~u_dma.u_commit.stopped_q;
       23: u_dma.u_stage.entries_q[0] = ~u_dma.u_stage.entries_q[0];
-      24: u_dma.u_stage.u_prefetch.count_q[0] = ~u_dma.u_stage.u_prefetch.count_q[0];
-      25:
-      u_dma.u_write.u_response_queue.write_ptr_q[0] = ~u_dma.u_write.u_response_queue.write_ptr_q[0];
-      26: u_dma.u_read.u_queue.read_ptr_q[0] = ~u_dma.u_read.u_queue.read_ptr_q[0];
+      24: begin
+        u_dma.u_stage.u_prefetch.gen_head_register.u_fifo.count_q[0] =
+            ~u_dma.u_stage.u_prefetch.gen_head_register.u_fifo.count_q[0];
+      end
+      25: begin
+        u_dma.u_write.u_response_queue.gen_head_register.u_fifo.write_ptr_q[0] =
+            ~u_dma.u_write.u_response_queue.gen_head_register.u_fifo.write_ptr_q[0];
+      end
+      26: begin
+        u_dma.u_read.u_queue.gen_head_register.u_fifo.read_ptr_q[0] =
+            ~u_dma.u_read.u_queue.gen_head_register.u_fifo.read_ptr_q[0];
+      end
       27: u_dma.store_flush_q = ~u_dma.store_flush_q;
       28: u_dma.u_write.w_last_q = ~u_dma.u_write.w_last_q;
       default: u_dma.u_write.aw_bad_q = ~u_dma.u_write.aw_bad_q;
@@ -2022,6 +2202,138 @@ module tb_dma;
     check(ok, {name, ": record bytes and nothing else"});
     @(posedge clk);
     error_ranges.delete();
+  endtask
+
+  // RECORD ADDRESS RETRY
+  // The record AW address register is flipped before AWVALID rises or while
+  // the memory holds AWREADY low. The record must be sent once more at the
+  // right address and reported OKAY, with one detection per flip. With
+  // both attempts flipped it must end as a slave error that wrote nothing.
+  typedef enum int {
+    RetryLoaded,  // first attempt, before AWVALID
+    RetryHeld,    // first attempt, AWVALID held
+    RetryTwice    // both attempts, before AWVALID
+  } record_retry_e;
+
+  task automatic flip_record_aw(bit held);
+    logic [AxiAddrWidth-1:0] flipped;
+    @(negedge clk);
+    if (held) begin
+      while (!(awvalid && !awready)) begin
+        @(negedge clk);
+      end
+    end else begin
+      while (!(u_dma.u_write.aw_loaded_q && u_dma.u_write.aw_kind_q == 1'b0)) begin
+        @(negedge clk);
+      end
+    end
+    flipped = u_dma.u_write.aw_addr_q;
+    flipped[13] = ~flipped[13];
+    force u_dma.u_write.aw_addr_q = flipped;
+    #1;
+    release u_dma.u_write.aw_addr_q;
+  endtask
+
+  task automatic record_retry_case(record_retry_e which);
+    longint unsigned address;
+    record_t         record;
+    byte unsigned    guard_before[longint unsigned];
+    bit              ok;
+    bit              expect_ok;
+    int unsigned     dup_before;
+    int unsigned     aw_before;
+    int unsigned     w_before;
+    int unsigned     strobed_before;
+    int unsigned     done_count;
+    string           name;
+    name      = $sformatf("record retry %s", which.name());
+    expect_ok = (which != RetryTwice);
+    set_traffic(100, 4);
+    address = random_address(1'b0) & ~longint'(RecordBytes - 1);
+    for (int unsigned word = 0; word < 4; word++) begin
+      record[word*32+:32] = $urandom();
+    end
+    for (longint unsigned byte_addr = address - 16; byte_addr < address + 32; byte_addr++) begin
+      guard_before[byte_addr] = mem_get(byte_addr);
+    end
+    dup_before     = err_dup_count;
+    aw_before      = aw_count;
+    w_before       = w_beats;
+    strobed_before = w_strobed_beats;
+    done_count     = 0;
+    if (which == RetryHeld) begin
+      aw_hold = 1'b1;
+    end
+    rec_req_addr  <= address;
+    rec_req_data  <= record;
+    rec_req_valid <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        while (!rec_req_ready) begin
+          @(posedge clk);
+        end
+        rec_req_valid <= 1'b0;
+        rec_req_addr  <= ~address;
+        rec_req_data  <= ~record;
+      end
+      begin
+        if (which == RetryHeld) begin
+          // The flipped address reaches the port on purpose
+          protocol_checks = 1'b0;
+          $assertoff;
+          flip_record_aw(1'b1);
+          repeat (8) @(posedge clk);
+          aw_hold = 1'b0;
+          @(posedge clk);
+          $asserton;
+          protocol_checks = 1'b1;
+        end else begin
+          flip_record_aw(1'b0);
+          if (which == RetryTwice) begin
+            repeat (2) @(posedge clk);
+            flip_record_aw(1'b0);
+          end
+        end
+      end
+    join
+    while (!rec_done) begin
+      @(posedge clk);
+    end
+    check(rec_done_resp == (expect_ok ? RespOkay : RespSlvErr), $sformatf(
+          "%s: record response %0b", name, rec_done_resp));
+    repeat (40) begin
+      @(posedge clk);
+      if (rec_done) begin
+        done_count++;
+      end
+    end
+    check(done_count == 0, {name, ": one record done"});
+    check(err_dup_count == dup_before + (which == RetryTwice ? 2 : 1), $sformatf(
+          "%s: %0d detections", name, err_dup_count - dup_before));
+    unique case (which)
+      RetryLoaded: check(aw_count == aw_before + 1, {name, ": one AW on the bus"});
+      RetryHeld: begin
+        check(aw_count == aw_before + 2, {name, ": the held AW and one more"});
+        check(w_beats == w_before + 2 * RecordBytes / BeatBytes, {name, ": W beats of both"});
+      end
+      default: check(aw_count == aw_before, {name, ": no AW on the bus"});
+    endcase
+    check(w_strobed_beats == strobed_before + (expect_ok ? RecordBytes / BeatBytes : 0), {
+          name, ": strobes on the good attempt only"});
+    ok = 1'b1;
+    foreach (guard_before[byte_addr]) begin
+      byte unsigned want;
+      want = guard_before[byte_addr];
+      if (expect_ok && (byte_addr >= address) && (byte_addr < address + RecordBytes)) begin
+        want = record[(byte_addr-address)*8+:8];
+      end
+      if (mem_get(byte_addr) != want) begin
+        ok = 1'b0;
+      end
+    end
+    check(ok, {name, ": record bytes and nothing else"});
+    wait_idle();
   endtask
 
   // Descriptor fetches beside a load, records beside a commit
@@ -2389,6 +2701,8 @@ module tb_dma;
     abort_watch        = 1'b0;
     error_watch        = 1'b0;
     w_hold             = 1'b0;
+    aw_hold            = 1'b0;
+    ar_hold            = 1'b0;
     w_flipped          = 1'b0;
     aw_window_low      = '0;
     aw_window_high     = '1;
@@ -2421,6 +2735,8 @@ module tb_dma;
     record_case(RespOkay, "record write again");
     $display("cycle %0d: load_sweep()", cycle);
     load_sweep();
+    $display("cycle %0d: page_half_wrap_case()", cycle);
+    page_half_wrap_case();
     $display("cycle %0d: param_case()", cycle);
     param_case();
     $display("cycle %0d: store_sweep()", cycle);
@@ -2486,6 +2802,8 @@ module tb_dma;
     commit_flip_case(FlipStagingSingle);
     $display("cycle %0d: commit_flip_case(FlipResponseCount)", cycle);
     commit_flip_case(FlipResponseCount);
+    $display("cycle %0d: commit_flip_case(FlipResponsePointer)", cycle);
+    commit_flip_case(FlipResponsePointer);
     $display("cycle %0d: beat_count_flip_case()", cycle);
     for (int unsigned which = 0; which < 3; which++) begin
       beat_count_flip_case(which);
@@ -2503,6 +2821,13 @@ module tb_dma;
     idle_commit_flip_case(1'b1);
     $display("cycle %0d: read_count_flip_case()", cycle);
     read_count_flip_case();
+    $display("cycle %0d: record_retry_case()", cycle);
+    record_retry_case(RetryLoaded);
+    record_retry_case(RetryHeld);
+    record_retry_case(RetryTwice);
+    $display("cycle %0d: hold_flip_case()", cycle);
+    hold_flip_case(1'b0);
+    hold_flip_case(1'b1);
     $display("cycle %0d: desc_fault_case()", cycle);
     desc_fault_case();
     monitor_progress = 1'b1;
