@@ -543,4 +543,14 @@ package ond_pkg;
         + TwiddleAddrWidth'(index >> LogNumLanes);
   endfunction
 
+  // JOB HAND-OVER PARITY
+  // Even parity of every 32-bit descriptor word as fetched, and of the ring's
+  // slot and set masks, carried beside job_t to the sequencer's held words
+  localparam int unsigned DescriptorWords = DescriptorBytes / 4;
+
+  typedef struct packed {
+    logic [DescriptorWords-1:0] words;
+    logic                       masks;
+  } job_parity_t;
+
 endpackage

@@ -42,6 +42,8 @@ module ond_host
     output logic                              job_valid_o,
     input  logic                              job_ready_i,
     output job_t                              job_o,
+    output job_parity_t                       job_parity_o,
+    output logic                              job_fault_o,
     input  logic                              result_valid_i,
     input  job_result_t                       result_i,
     // engine state for the idle status
@@ -186,6 +188,8 @@ module ond_host
       .job_valid_o         (job_valid_o),
       .job_ready_i         (job_ready_i),
       .job_o               (job_o),
+      .job_parity_o        (job_parity_o),
+      .job_fault_o         (job_fault_o),
       .result_valid_i      (result_valid_i),
       .result_i            (result_i)
   );

@@ -58,6 +58,8 @@ module ond_ring_mgr
     output logic                                         job_valid_o,
     input  logic                                         job_ready_i,
     output job_t                                         job_o,
+    output job_parity_t                                  job_parity_o,
+    output logic                                         job_fault_o,     // record field copies disagree
     input  logic                                         result_valid_i,
     input  job_result_t                                  result_i
 );
@@ -107,6 +109,15 @@ module ond_ring_mgr
   logic       [  BeatWidth-1:0]                 pf_beat_q;
   logic       [            1:0]                 pf_resp_q;
   logic                                         pf_stale_q;
+  ring_id_t                                     pf_ring_offer_copy_q;  // ring of the offer decision
+  ring_id_t                                     pf_ring_addr_copy_q;  // ring of the entry address
+  logic                                         pf_owner_parity_q;  // over pf_ring_q and pf_index_q
+  logic                                         pf_owner_bad;
+  logic                                         pf_final_q;  // second failed fetch, record owed
+  detector_e                                    pf_detector_q;
+  logic       [  RingCount-1:0]                 fail_once_q;  // next entry has failed one fetch
+  logic                                         pf_fail;
+  logic                                         pf_second;
   logic       [  DescBeats-1:0][ DataWidth-1:0] pf_data_q;
   logic       [  DescWords-1:0]                 pf_parity_q;  // even parity per 32-bit word
   logic                                         pf_fault_q;  // DMA detection in this fetch
@@ -116,11 +127,14 @@ module ond_ring_mgr
   logic                                         pf_drop;
 
   // CURRENT JOB
-  job_t                                         job_q;
   logic                                         job_valid_q;
   logic                                         job_active_q;  // offered and not yet finished
   logic                                         job_retry_q;  // two completion entries held
   logic                                         retry_pending_q;
+  ring_id_t                                     job_ring;
+  index_t                                       job_index;
+  logic       [           15:0]                 job_tag;
+  logic                                         job_attempt;
 
   // COMPLETION RING
   index_t                                       cpl_claim_q;  // entries reserved
@@ -157,8 +171,10 @@ module ond_ring_mgr
   rec_entry_t                                   rec_push_entry;
   logic                                         rec_load;
   logic                                         rec_high_ready;  // upper base bits unchanged
-  logic       [            1:0]                 claim_add;
   logic                                         claim_release;
+  index_t                                       claim_kept;
+  index_t                                       claim_one;
+  index_t                                       claim_two;
   logic                                         fatal_set;
 
   // Index modulo the ring size
@@ -191,13 +207,13 @@ module ond_ring_mgr
   assign cpl_used = cpl_claim_q - cpl_cons_i;
   assign cpl_capacity = (IndexWidth + 1)'(1) << cpl_size_i;
   assign rec_count = rec_push_ptr_q - rec_done_ptr_q;
-  assign pf_need_two = ring_retry_i[pf_ring_q];
+  assign pf_need_two = ring_retry_i[pf_ring_offer_copy_q];
 
   // HAND-OVER
   // A descriptor is dropped while it waits if its ring loses its enable or
   // halts, or on a base or size write, STOP or FATAL; it is fetched again.
-  assign pf_drop = pf_stale_q || !ring_enable_i[pf_ring_q] || halted_q[pf_ring_q]
-      || ring_discard_i[pf_ring_q] || stop_i || fatal_q;
+  assign pf_drop = pf_stale_q || !ring_enable_i[pf_ring_offer_copy_q]
+      || halted_q[pf_ring_offer_copy_q] || ring_discard_i[pf_ring_offer_copy_q] || stop_i || fatal_q;
 
   // HELD DESCRIPTOR CHECK
   // The parity compare is combinational on purpose: a flip in the cycle of
@@ -211,10 +227,23 @@ module ond_ring_mgr
     end
   end
 
-  assign pf_discard_fault = (pf_state_q == PfReady) && (pf_fault_q || pf_parity_bad);
+  // The ring select is held three times and the index once, under one
+  // parity bit, and every copy is compared while the descriptor waits
+  assign pf_owner_bad = ((^{pf_ring_q, pf_index_q}) != pf_owner_parity_q)
+      || (pf_ring_offer_copy_q != pf_ring_q) || (pf_ring_addr_copy_q != pf_ring_q);
 
-  assign offer_new = (pf_state_q == PfReady) && !pf_drop && !pf_discard_fault && !pf_resp_q[1]
-      && !job_active_q && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth))
+  // FAILED FETCHES
+  // A failed fetch is discarded and fetched again, once. The second failure
+  // of the same entry keeps the descriptor for a FETCH_FAULT record. A
+  // mismatch of the ring or index copies leaves the entry in doubt, so it is
+  // discarded without being counted and never turns into a record.
+  assign pf_fail = (pf_state_q == PfReady)
+      && (pf_owner_bad || (!pf_final_q && (pf_fault_q || pf_parity_bad)));
+  assign pf_second = pf_fail && !pf_owner_bad && fail_once_q[pf_ring_q];
+  assign pf_discard_fault = pf_fail && !pf_second;
+
+  assign offer_new = (pf_state_q == PfReady) && !pf_drop && !pf_fail && !pf_final_q
+      && !pf_resp_q[1] && !job_active_q && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth))
       && (pf_need_two ? room_two_q : room_one_q);
 
   assign offer_retry = retry_pending_q && !job_valid_q && !stop_i && !fatal_q && job_ready_i
@@ -223,11 +252,12 @@ module ond_ring_mgr
   // The fetch error record skips the sequencer but waits for the job
   // boundary. Its record then follows the record of the entry before it on
   // the same ring, so the consumer index never passes a job still running.
-  assign fetch_error_done = (pf_state_q == PfReady) && !pf_drop && !pf_discard_fault
-      && pf_resp_q[1] && !job_active_q && (rec_count < rec_ptr_t'(RecordDepth)) && room_one_q;
+  assign fetch_error_done = (pf_state_q == PfReady) && !pf_drop && !pf_fail
+      && (pf_resp_q[1] || pf_final_q) && !job_active_q && (rec_count < rec_ptr_t'(RecordDepth))
+      && room_one_q;
 
   // RECORDS
-  assign retry_now = job_retry_q && !job_q.attempt && (result_i.error == ErrFault)
+  assign retry_now = job_retry_q && !job_attempt && (result_i.error == ErrFault)
       && result_i.retry_allowed;
 
   always_comb begin
@@ -236,10 +266,10 @@ module ond_ring_mgr
     result_entry.record.detector = result_i.detector;
     result_entry.record.command = result_i.command;
     result_entry.record.partial = result_i.partial;
-    result_entry.record.ring = job_q.ring;
-    result_entry.record.attempt = job_q.attempt;
-    result_entry.record.index = job_q.index;
-    result_entry.record.tag = job_q.descriptor.header.tag;
+    result_entry.record.ring = 2'(job_ring);
+    result_entry.record.attempt = job_attempt;
+    result_entry.record.index = 16'(job_index);
+    result_entry.record.tag = job_tag;
     result_entry.record.slots_invalidated = result_i.slots_invalidated;
     result_entry.record.sets_invalidated = result_i.sets_invalidated;
     result_entry.record.ecc_corrected = result_i.ecc_corrected;
@@ -247,7 +277,14 @@ module ond_ring_mgr
     result_entry.last = !retry_now;
 
     fetch_error_entry = '0;
-    fetch_error_entry.record.error = (pf_resp_q == AxiRespDecErr) ? ErrFetchDecErr : ErrFetchSlvErr;
+    if (pf_final_q) begin
+      fetch_error_entry.record.error    = ErrFetchFault;
+      fetch_error_entry.record.detector = pf_detector_q;
+    end else if (pf_resp_q == AxiRespDecErr) begin
+      fetch_error_entry.record.error = ErrFetchDecErr;
+    end else begin
+      fetch_error_entry.record.error = ErrFetchSlvErr;
+    end
     fetch_error_entry.record.ring = 2'(pf_ring_q);
     fetch_error_entry.record.index = 16'(pf_index_q);
     fetch_error_entry.record.tag = pf_data_q[0][15:0];
@@ -264,24 +301,21 @@ module ond_ring_mgr
 
   always_comb begin
     halt_set = '0;
-    if (result_valid_i && (result_i.error != ErrNone) && ring_halt_on_error_i[job_q.ring]) begin
-      halt_set[job_q.ring[RingWidth-1:0]] = 1'b1;
+    if (result_valid_i && (result_i.error != ErrNone) && ring_halt_on_error_i[job_ring]) begin
+      halt_set[job_ring] = 1'b1;
     end
-    if (fetch_error_done) begin
+    // A bus error on the fetch always halts, a fetch fault only on request
+    if (fetch_error_done && (!pf_final_q || ring_halt_on_error_i[pf_ring_q])) begin
       halt_set[pf_ring_q] = 1'b1;
     end
   end
 
-  always_comb begin
-    claim_add = 2'd0;
-    if (offer_new) begin
-      claim_add = pf_need_two ? 2'd2 : 2'd1;
-    end else if (fetch_error_done) begin
-      claim_add = 2'd1;
-    end
-  end
-
-  assign claim_release = result_valid_i && job_retry_q && !job_q.attempt && !retry_now;
+  // A result never meets an offer or a fetch error record, which wait for
+  // the job to finish. The sums are formed ahead of the late offer decision.
+  assign claim_release = result_valid_i && job_retry_q && !job_attempt && !retry_now;
+  assign claim_kept = claim_release ? (cpl_claim_q - index_t'(1)) : cpl_claim_q;
+  assign claim_one = cpl_claim_q + index_t'(1);
+  assign claim_two = cpl_claim_q + index_t'(2);
 
   // RING STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -290,11 +324,16 @@ module ond_ring_mgr
       issue_index_q <= '0;
       cons_q        <= '0;
       halted_q      <= '0;
+      fail_once_q   <= '0;
       fatal_q       <= 1'b0;
     end else begin
       if (offer_new || fetch_error_done) begin
         last_served_q <= pf_ring_q;
-        issue_index_q[pf_ring_q] <= issue_index_q[pf_ring_q] + index_t'(1);
+      end
+      for (int unsigned ring = 0; ring < RingCount; ring++) begin
+        if ((offer_new || fetch_error_done) && (pf_ring_q == ring_id_t'(ring))) begin
+          issue_index_q[ring] <= issue_index_q[ring] + index_t'(1);
+        end
       end
 
       if (rec_done_i && rec_done_entry.last) begin
@@ -303,6 +342,16 @@ module ond_ring_mgr
       end
 
       halted_q <= (halted_q & ~ring_halt_clear_i) | halt_set;
+
+      // A base or size write names another descriptor, so its count restarts
+      for (int unsigned ring = 0; ring < RingCount; ring++) begin
+        if (ring_discard_i[ring]
+            || ((offer_new || fetch_error_done) && (pf_ring_q == ring_id_t'(ring)))) begin
+          fail_once_q[ring] <= 1'b0;
+        end else if (pf_discard_fault && !pf_owner_bad && (pf_ring_q == ring_id_t'(ring))) begin
+          fail_once_q[ring] <= 1'b1;
+        end
+      end
 
       if (fatal_set) begin
         fatal_q <= 1'b1;
@@ -315,39 +364,49 @@ module ond_ring_mgr
   // PREFETCH
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_state_q <= PfIdle;
-      pf_ring_q  <= '0;
-      pf_index_q <= '0;
-      pf_addr_q  <= '0;
-      pf_carry_q <= 1'b0;
-      pf_beat_q  <= '0;
-      pf_resp_q  <= 2'b00;
-      pf_stale_q <= 1'b0;
-      pf_fault_q <= 1'b0;
+      pf_state_q           <= PfIdle;
+      pf_ring_q            <= '0;
+      pf_ring_offer_copy_q <= '0;
+      pf_ring_addr_copy_q  <= '0;
+      pf_index_q           <= '0;
+      pf_owner_parity_q    <= 1'b0;
+      pf_addr_q            <= '0;
+      pf_carry_q           <= 1'b0;
+      pf_beat_q            <= '0;
+      pf_resp_q            <= 2'b00;
+      pf_stale_q           <= 1'b0;
+      pf_fault_q           <= 1'b0;
+      pf_final_q           <= 1'b0;
+      pf_detector_q        <= DetNone;
     end else begin
       unique case (pf_state_q)
         PfIdle: begin
           if (select_valid && !stop_i && !fatal_q) begin
-            pf_state_q <= PfAddressLow;
-            pf_ring_q  <= select_ring;
-            pf_index_q <= issue_index_q[select_ring];
-            pf_beat_q  <= '0;
-            pf_resp_q  <= 2'b00;
-            pf_stale_q <= 1'b0;
-            pf_fault_q <= 1'b0;
+            pf_state_q           <= PfAddressLow;
+            pf_ring_q            <= select_ring;
+            pf_ring_offer_copy_q <= select_ring;
+            pf_ring_addr_copy_q  <= select_ring;
+            pf_index_q           <= issue_index_q[select_ring];
+            pf_owner_parity_q    <= ^{select_ring, issue_index_q[select_ring]};
+            pf_beat_q            <= '0;
+            pf_resp_q            <= 2'b00;
+            pf_stale_q           <= 1'b0;
+            pf_fault_q           <= 1'b0;
+            pf_final_q           <= 1'b0;
+            pf_detector_q        <= DetNone;
           end
         end
         // The entry address is added in two halves over two cycles
         PfAddressLow: begin
           pf_state_q <= PfAddressHigh;
-          {pf_carry_q, pf_addr_q[31:0]} <= {1'b0, ring_base_i[pf_ring_q][31:0]} + (33'(wrap(
-              pf_index_q, ring_size_i[pf_ring_q]
+          {pf_carry_q, pf_addr_q[31:0]} <= {1'b0, ring_base_i[pf_ring_addr_copy_q][31:0]} + (33'(wrap(
+              pf_index_q, ring_size_i[pf_ring_addr_copy_q]
           )) << DescShift);
           pf_stale_q <= pf_drop;
         end
         PfAddressHigh: begin
           pf_state_q <= PfRequest;
-          pf_addr_q[63:32] <= ring_base_i[pf_ring_q][63:32] + 32'(pf_carry_q);
+          pf_addr_q[63:32] <= ring_base_i[pf_ring_addr_copy_q][63:32] + 32'(pf_carry_q);
           pf_stale_q <= pf_drop;
         end
         PfRequest: begin
@@ -375,6 +434,9 @@ module ond_ring_mgr
         PfReady: begin
           if (pf_drop || pf_discard_fault || offer_new || fetch_error_done) begin
             pf_state_q <= PfIdle;
+          end else if (pf_second) begin
+            pf_final_q    <= 1'b1;
+            pf_detector_q <= pf_fault_q ? DetDma : DetParity;
           end
         end
         default: pf_state_q <= PfIdle;
@@ -424,22 +486,35 @@ module ond_ring_mgr
     end
   end
 
-  // Job payload carries no reset; job_valid_q qualifies it
-  always_ff @(posedge clk_i) begin
-    if (offer_new) begin
-      job_q.descriptor <= descriptor_t'(pf_data_q);
-      job_q.ring       <= 2'(pf_ring_q);
-      job_q.index      <= 16'(pf_index_q);
-      job_q.attempt    <= 1'b0;
-      job_q.slot_mask  <= ring_slot_mask_i[pf_ring_q];
-      job_q.set_mask   <= ring_set_mask_i[pf_ring_q];
-    end else if (offer_retry) begin
-      job_q.attempt <= 1'b1;
-    end
-  end
+  // HAND-OVER REGISTER
+  logic [DescWords-1:0] pf_word_parity;
+
+  assign pf_word_parity = pf_parity_q;
+
+  ond_ring_handover #(
+      .RingWidth (RingWidth),
+      .IndexWidth(IndexWidth)
+  ) u_handover (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (offer_new),
+      .retry_i     (offer_retry),
+      .descriptor_i(descriptor_t'(pf_data_q)),
+      .parity_i    (pf_word_parity),
+      .ring_i      (pf_ring_q),
+      .index_i     (pf_index_q),
+      .slot_mask_i (ring_slot_mask_i[pf_ring_q]),
+      .set_mask_i  (ring_set_mask_i[pf_ring_q]),
+      .job_o       (job_o),
+      .job_parity_o(job_parity_o),
+      .ring_o      (job_ring),
+      .index_o     (job_index),
+      .tag_o       (job_tag),
+      .attempt_o   (job_attempt),
+      .fault_o     (job_fault_o)
+  );
 
   assign job_valid_o = job_valid_q;
-  assign job_o       = job_q;
 
   // COMPLETION ROOM FLAGS
   // The room flags lag the claim pointer by a cycle to keep the subtract off
@@ -463,7 +538,13 @@ module ond_ring_mgr
       cpl_issue_q <= '0;
       cpl_prod_q  <= '0;
     end else begin
-      cpl_claim_q <= cpl_claim_q + index_t'(claim_add) - index_t'(claim_release);
+      if (offer_new && pf_need_two) begin
+        cpl_claim_q <= claim_two;
+      end else if (offer_new || fetch_error_done) begin
+        cpl_claim_q <= claim_one;
+      end else begin
+        cpl_claim_q <= claim_kept;
+      end
       if (rec_load) begin
         cpl_issue_q <= cpl_issue_q + index_t'(1);
       end
@@ -569,7 +650,7 @@ module ond_ring_mgr
 
   // A detection outside a fetch belongs to no descriptor and is only counted
   assign pf_fetching = (pf_state_q == PfReceive) || ((pf_state_q == PfRequest) && desc_req_ready_i);
-  assign fetch_fault_o = pf_discard_fault || (desc_fault_i && !pf_fetching);
+  assign fetch_fault_o = pf_fail || (desc_fault_i && !pf_fetching);
 
   // ASSERTIONS
   `OND_ASSERT_HANDSHAKE(DescReqStable, desc_req_valid_o, desc_req_ready_i, desc_req_addr_o)
@@ -590,6 +671,9 @@ module ond_ring_mgr
       job_valid_o |-> ((cpl_claim_q - cpl_issue_q) > index_t'(rec_ptr_t'(rec_push_ptr_q - rec_issue_ptr_q))))
   `OND_ASSERT(JobNotStopped, $rose(job_valid_o) |-> ($past(!stop_i) && $past(!fatal_q)))
   `OND_ASSERT(FaultyDescriptorDropped, pf_discard_fault |=> (pf_state_q == PfIdle))
+  `OND_ASSERT(SecondFailureKept, pf_second && !pf_drop |=> (pf_final_q && (pf_state_q == PfReady)))
+  `OND_ASSERT(FinalNotOffered, pf_final_q |-> !offer_new)
+  `OND_ASSERT(ClaimNotWithResult, claim_release |-> !(offer_new || fetch_error_done))
   `OND_ASSERT_KNOWN(DescFaultKnown, 1'b1, desc_fault_i)
   `OND_ASSERT_KNOWN(JobKnown, job_valid_o, job_o.ring)
   `OND_ASSERT_KNOWN(RecordKnown, rec_req_valid_o, rec_req_addr_o)

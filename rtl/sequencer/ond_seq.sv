@@ -9,6 +9,8 @@ module ond_seq
     input logic job_valid_i,
     output logic job_ready_o,
     input job_t job_i,
+    input job_parity_t job_parity_i,
+    input logic job_fault_i,  // the ring manager's record fields failed their check
     output logic result_valid_o,
     output job_result_t result_o,
     output logic idle_o,
@@ -152,6 +154,8 @@ module ond_seq
       .job_valid_i        (job_valid_i),
       .job_ready_o        (job_ready_o),
       .job_i              (job_i),
+      .job_parity_i       (job_parity_i),
+      .job_fault_i        (job_fault_i),
       .result_valid_o     (result_valid_o),
       .result_o           (result_o),
       .idle_o             (idle_o),

@@ -9,6 +9,8 @@ module ond_seq_ctrl
     input  logic                           job_valid_i,
     output logic                           job_ready_o,
     input  job_t                           job_i,
+    input  job_parity_t                    job_parity_i,
+    input  logic                           job_fault_i,
     output logic                           result_valid_o,
     output job_result_t                    result_o,
     output logic                           idle_o,
@@ -134,6 +136,7 @@ module ond_seq_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
   logic               start_checker;
   logic               err_parity;
+  logic               job_err_parity;
   error_e             check_error;
   logic         [2:0] check_index;
   logic               param_only;
@@ -160,6 +163,7 @@ module ond_seq_ctrl
       .rst_ni         (rst_ni),
       .accept_i       (job_accept),
       .job_i          (job_i),
+      .job_parity_i   (job_parity_i),
       .load_stage_i   (job_load),
       .check_stage_i  (job_check),
       .parity_en_i    (job_active && !job_load),
@@ -174,7 +178,7 @@ module ond_seq_ctrl
       .param_only_o   (param_only),
       .param_job_o    (param_job_q),
       .dst_mask_o     (dst_mask_q),
-      .err_parity_o   (err_parity),
+      .err_parity_o   (job_err_parity),
       .select_i       (prep_index_q),
       .opcode_o       (cmd_opcode),
       .dst_o          (cmd_dst),
@@ -218,6 +222,9 @@ module ond_seq_ctrl
 
   assign scan_pass       = job_scan && scan_done && !scan_fail;
 
+  // A fault in the ring manager's copy of the record fields ends the job like
+  // a parity error in the sequencer's own copy of the descriptor
+  assign err_parity      = job_err_parity || job_fault_i;
   assign err_parity_o    = err_parity;
   assign job_p_o         = const_q.p;
   assign job_p_inv_neg_o = const_q.p_inv_neg;

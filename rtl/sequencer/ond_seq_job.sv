@@ -8,6 +8,7 @@ module ond_seq_job
     // The ring, index, attempt and tag stay with the ring manager
     /* verilator lint_off UNUSEDSIGNAL */
     input  job_t                       job_i,
+    input  job_parity_t                job_parity_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                       load_stage_i,     // cycle after the accept
     input  logic                       check_stage_i,    // cycle of the decision
@@ -61,7 +62,15 @@ module ond_seq_job
   } held_cmd_t;
 
   // CAPTURE
+  // The held parity is formed from the parity of the fetched words and the
+  // bits left behind, never from the held bits themselves, so a flip of the
+  // hand-over register in the cycle of the accept is still found
+  localparam int unsigned CmdWords = 4;
+  localparam int unsigned HeaderWords = 4;
+
   held_cmd_t [MaxCommands-1:0] cmd_in;
+  logic      [MaxCommands-1:0] cmd_parity_in;
+  logic                        header_parity_in;
   held_cmd_t [MaxCommands-1:0] cmd_q;
   logic      [MaxCommands-1:0] cmd_parity_q;
   logic      [            2:0] count_q;
@@ -84,6 +93,23 @@ module ond_seq_job
     end
   end
 
+  always_comb begin
+    for (int unsigned index = 0; index < MaxCommands; index++) begin
+      cmd_parity_in[index] = job_parity_i.words[HeaderWords+CmdWords*index]
+          ^ job_parity_i.words[HeaderWords+CmdWords*index+2]
+          ^ job_parity_i.words[HeaderWords+CmdWords*index+3]
+          ^ (^{job_i.descriptor.commands[index].reserved_c,
+               job_i.descriptor.commands[index].reserved_b,
+               job_i.descriptor.commands[index].reserved_a,
+               job_i.descriptor.commands[index].reserved_9,
+               job_i.descriptor.commands[index].reserved_8,
+               job_i.descriptor.commands[index].reserved_7});
+    end
+    header_parity_in = job_parity_i.words[0] ^ job_parity_i.masks
+        ^ (^{job_i.descriptor.header.reserved_b, job_i.descriptor.header.reserved_a,
+             job_i.descriptor.header.tag});
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_q           <= '0;
@@ -95,15 +121,12 @@ module ond_seq_job
       header_parity_q <= 1'b0;
     end else if (accept_i) begin
       cmd_q <= cmd_in;
-      for (int unsigned index = 0; index < MaxCommands; index++) begin
-        cmd_parity_q[index] <= ^cmd_in[index];
-      end
+      cmd_parity_q <= cmd_parity_in;
       count_q <= job_i.descriptor.header.count;
       set_q <= job_i.descriptor.header.set;
       slot_mask_q <= job_i.slot_mask;
       set_mask_q <= job_i.set_mask;
-      header_parity_q <= ^{job_i.descriptor.header.count, job_i.descriptor.header.set,
-                           job_i.slot_mask, job_i.set_mask};
+      header_parity_q <= header_parity_in;
     end
   end
 

@@ -82,6 +82,8 @@ module ond_top
   logic                            job_valid;
   logic                            job_ready;
   job_t                            job;
+  job_parity_t                     job_parity;
+  logic                            job_fault;
   logic                            result_valid;
   job_result_t                     result;
   logic                            seq_idle;
@@ -241,6 +243,8 @@ module ond_top
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
       .job_o           (job),
+      .job_parity_o    (job_parity),
+      .job_fault_o     (job_fault),
       .result_valid_i  (result_valid),
       .result_i        (result),
       .engine_idle_i   (seq_idle && dma_idle),
@@ -355,6 +359,8 @@ module ond_top
       .job_valid_i         (job_valid),
       .job_ready_o         (job_ready),
       .job_i               (job),
+      .job_parity_i        (job_parity),
+      .job_fault_i         (job_fault),
       .result_valid_o      (result_valid),
       .result_o            (result),
       .idle_o              (seq_idle),
