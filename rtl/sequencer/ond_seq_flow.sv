@@ -94,6 +94,7 @@ module ond_seq_flow
   `include "ond_assert.svh"
 
   localparam int unsigned ParamWords = 4;
+  localparam int unsigned ChkPtrLimit = 1 << ChkPtrWidth;
 
   typedef enum logic [3:0] {
     JobIdle    = 4'd0,
@@ -139,6 +140,7 @@ module ond_seq_flow
   logic                          has_verify_q;
   logic                          verify_done_q;
   chk_cmd_t    [ MaxChkCmds-1:0] chk_list_q;
+  chk_cmd_t    [ChkPtrLimit-1:0] chk_list_read;  // pointers past the list read zero
   logic        [ChkPtrWidth-1:0] chk_count_q;
   logic        [ChkPtrWidth-1:0] chk_ptr_q;
   logic                          need_drain_q;
@@ -487,7 +489,9 @@ module ond_seq_flow
   assign verify_pass_o  = verify_pass_q;
   assign has_verify_o   = has_verify_q;
   assign verify_done_o  = verify_done_q;
-  assign emit_cmd_o     = chk_list_q[chk_ptr_q];
+  assign chk_list_read[MaxChkCmds-1:0] = chk_list_q;
+  assign chk_list_read[ChkPtrLimit-1:MaxChkCmds] = '0;
+  assign emit_cmd_o     = chk_list_read[chk_ptr_q];
   assign chk_count_o    = chk_count_q;
   assign chk_ptr_o      = chk_ptr_q;
   assign need_drain_o   = need_drain_q;

@@ -130,21 +130,32 @@ module ond_seq_job
     end
   end
 
+  // SELECTED COMMAND
+  // The 3-bit selects can name an eighth command, which reads as zero
+  localparam int unsigned CmdSelects = 8;
+
+  held_cmd_t [CmdSelects-1:0] cmd_read;
+  held_cmd_t                  cmd_selected;
+
+  assign cmd_read[MaxCommands-1:0] = cmd_q;
+  assign cmd_read[CmdSelects-1:MaxCommands] = '0;
+  assign cmd_selected  = cmd_read[select_i];
+
   assign count_o       = count_q;
   assign set_o         = set_q;
-  assign opcode_o      = cmd_q[select_i].opcode;
-  assign dst_o         = cmd_q[select_i].dst;
-  assign src_a_o       = cmd_q[select_i].src_a;
-  assign src_b_o       = cmd_q[select_i].src_b;
-  assign width_o       = cmd_q[select_i].width;
-  assign domain_o      = cmd_q[select_i].domain;
-  assign order_o       = cmd_q[select_i].order;
-  assign cmd_set_o     = cmd_q[select_i].set;
-  assign addr_o        = cmd_q[select_i].addr;
+  assign opcode_o      = cmd_selected.opcode;
+  assign dst_o         = cmd_selected.dst;
+  assign src_a_o       = cmd_selected.src_a;
+  assign src_b_o       = cmd_selected.src_b;
+  assign width_o       = cmd_selected.width;
+  assign domain_o      = cmd_selected.domain;
+  assign order_o       = cmd_selected.order;
+  assign cmd_set_o     = cmd_selected.set;
+  assign addr_o        = cmd_selected.addr;
 
-  assign scan_opcode_o = cmd_q[scan_select_i].opcode;
-  assign scan_addr_o   = cmd_q[scan_select_i].addr;
-  assign scan_width_o  = cmd_q[scan_select_i].width;
+  assign scan_opcode_o = cmd_read[scan_select_i].opcode;
+  assign scan_addr_o   = cmd_read[scan_select_i].addr;
+  assign scan_width_o  = cmd_read[scan_select_i].width;
 
   always_comb begin
     transfers_o = 1'b0;
