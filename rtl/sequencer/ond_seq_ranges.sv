@@ -72,102 +72,169 @@ module ond_seq_ranges
   end
 
   // RANGE STAGE
-  logic                         first_valid_q;
-  logic  [                 2:0] first_index_q;
-  logic                         first_load_q;
-  logic                         first_store_q;
-  end_t                         first_start_q;
-  end_t                         first_end_q;
-  logic  [StagingAddrWidth-1:0] first_beats_q;
-
   // The end address adds the byte count to the low address bits only. The
-  // upper bits are incremented alongside and picked by the low carry, because
-  // the full-width add came out as one long chain.
-  logic  [        BytesWidth:0] low_end;
-  high_t                        high_end;
-  high_t                        high_end_next;
+  // upper bits are taken as they are or plus one in the compare stage, picked
+  // by the registered low carry, so no carry reaches a wide select here.
+  logic                           first_valid_q;
+  logic  [                   2:0] first_index_q;
+  logic                           first_load_q;
+  logic                           first_store_q;
+  end_t                           first_start_q;
+  logic  [        BytesWidth-1:0] first_end_low_q;
+  logic                           first_end_carry_q;
+  high_t                          first_end_high_q;
+  high_t                          first_end_next_q;
+  logic  [  StagingAddrWidth-1:0] first_beats_q;
+  logic  [          BytesWidth:0] low_end;
 
-  assign low_end       = {1'b0, select_addr_q[BytesWidth-1:0]} + {1'b0, select_bytes_q};
-  assign high_end      = high_t'(select_addr_q[AxiAddrWidth-1:BytesWidth]);
-  assign high_end_next = high_end + high_t'(1);
+  assign low_end = {1'b0, select_addr_q[BytesWidth-1:0]} + {1'b0, select_bytes_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_valid_q <= 1'b0;
-      first_index_q <= '0;
-      first_load_q  <= 1'b0;
-      first_store_q <= 1'b0;
-      first_start_q <= '0;
-      first_end_q   <= '0;
-      first_beats_q <= '0;
+      first_valid_q     <= 1'b0;
+      first_index_q     <= '0;
+      first_load_q      <= 1'b0;
+      first_store_q     <= 1'b0;
+      first_start_q     <= '0;
+      first_end_low_q   <= '0;
+      first_end_carry_q <= 1'b0;
+      first_end_high_q  <= '0;
+      first_end_next_q  <= '0;
+      first_beats_q     <= '0;
     end else if (accept_i) begin
       first_valid_q <= 1'b0;
     end else begin
       first_valid_q <= select_valid_q;
       if (select_valid_q) begin
-        first_index_q <= select_index_q;
-        first_load_q  <= (select_opcode_q == OpLoad);
-        first_store_q <= (select_opcode_q == OpStore);
-        first_start_q <= EndWidth'(select_addr_q);
-        first_end_q   <= {low_end[BytesWidth] ? high_end_next : high_end, low_end[BytesWidth-1:0]};
-        first_beats_q <= store_beats(select_addr_q[LogBeatBytes-1:0], select_width_q, log_n_i);
+        first_index_q     <= select_index_q;
+        first_load_q      <= (select_opcode_q == OpLoad);
+        first_store_q     <= (select_opcode_q == OpStore);
+        first_start_q     <= EndWidth'(select_addr_q);
+        first_end_low_q   <= low_end[BytesWidth-1:0];
+        first_end_carry_q <= low_end[BytesWidth];
+        first_end_high_q  <= high_t'(select_addr_q[AxiAddrWidth-1:BytesWidth]);
+        first_end_next_q  <= high_t'(select_addr_q[AxiAddrWidth-1:BytesWidth]) + high_t'(1);
+        first_beats_q     <= store_beats(select_addr_q[LogBeatBytes-1:0], select_width_q, log_n_i);
       end
     end
   end
 
-  // SECOND STAGE
-  logic [MaxCommands-1:0] store_valid_q;
-  end_t [MaxCommands-1:0] store_start_q;
-  end_t [MaxCommands-1:0] store_end_q;
-  logic [ TotalWidth-1:0] total_q;
-  logic [ TotalWidth-1:0] total_next;
-  logic                   overlap;
-  logic                   over_capacity;
-  logic                   fail_q;
-  logic [            2:0] fail_index_q;
+  // COMPARE STAGE
+  // Each range compare is split at the byte count width, and the high and
+  // low results are registered before they are joined, because a full-width
+  // compare and the failure select did not fit in one cycle.
+  typedef struct packed {
+    logic high_less;
+    logic high_equal;
+    logic low_less;
+  } split_less_t;
+
+  function automatic split_less_t split_less(end_t left, end_t right);
+    split_less_t result;
+    result.high_less  = left[EndWidth-1:BytesWidth] < right[EndWidth-1:BytesWidth];
+    result.high_equal = left[EndWidth-1:BytesWidth] == right[EndWidth-1:BytesWidth];
+    result.low_less   = left[BytesWidth-1:0] < right[BytesWidth-1:0];
+    return result;
+  endfunction
+
+  function automatic logic joined_less(split_less_t result);
+    return result.high_less || (result.high_equal && result.low_less);
+  endfunction
+
+  logic        [MaxCommands-1:0] store_valid_q;
+  end_t        [MaxCommands-1:0] store_start_q;
+  end_t        [MaxCommands-1:0] store_end_q;
+  logic        [ TotalWidth-1:0] total_q;
+  logic        [ TotalWidth-1:0] total_next;
+  end_t                          first_end;
+  split_less_t [MaxCommands-1:0] start_below;  // this start below a store's end
+  split_less_t [MaxCommands-1:0] store_below;  // a store's start below this end
 
   assign total_next = total_q + TotalWidth'(first_beats_q);
-  assign over_capacity = first_store_q && (total_next > TotalWidth'(StagingBeats));
+  assign first_end = {first_end_carry_q ? first_end_next_q : first_end_high_q, first_end_low_q};
+
+  always_comb begin
+    for (int unsigned index = 0; index < MaxCommands; index++) begin
+      start_below[index] = split_less(first_start_q, store_end_q[index]);
+      store_below[index] = split_less(store_start_q[index], first_end);
+    end
+  end
+
+  logic                          compare_valid_q;
+  logic        [            2:0] compare_index_q;
+  logic                          compare_load_q;
+  logic                          compare_capacity_q;  // store over the staging capacity
+  logic        [MaxCommands-1:0] compare_stores_q;
+  split_less_t [MaxCommands-1:0] start_below_q;
+  split_less_t [MaxCommands-1:0] store_below_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_valid_q      <= '0;
+      store_start_q      <= '0;
+      store_end_q        <= '0;
+      total_q            <= '0;
+      compare_valid_q    <= 1'b0;
+      compare_index_q    <= '0;
+      compare_load_q     <= 1'b0;
+      compare_capacity_q <= 1'b0;
+      compare_stores_q   <= '0;
+      start_below_q      <= '0;
+      store_below_q      <= '0;
+    end else if (accept_i) begin
+      store_valid_q   <= '0;
+      total_q         <= '0;
+      compare_valid_q <= 1'b0;
+    end else begin
+      compare_valid_q <= first_valid_q;
+      if (first_valid_q) begin
+        compare_index_q    <= first_index_q;
+        compare_load_q     <= first_load_q;
+        compare_capacity_q <= first_store_q && (total_next > TotalWidth'(StagingBeats));
+        compare_stores_q   <= store_valid_q;
+        start_below_q      <= start_below;
+        store_below_q      <= store_below;
+        if (first_store_q) begin
+          store_valid_q[first_index_q] <= 1'b1;
+          store_start_q[first_index_q] <= first_start_q;
+          store_end_q[first_index_q]   <= first_end;
+          total_q                      <= total_next;
+        end
+      end
+    end
+  end
+
+  // DECISION STAGE
+  logic overlap;
+  logic fail_q;
+  logic [2:0] fail_index_q;
 
   always_comb begin
     overlap = 1'b0;
     for (int unsigned index = 0; index < MaxCommands; index++) begin
-      if (store_valid_q[index] && (first_start_q < store_end_q[index])
-          && (store_start_q[index] < first_end_q)) begin
-        overlap = first_load_q;
+      if (compare_stores_q[index] && joined_less(start_below_q[index])
+          && joined_less(store_below_q[index])) begin
+        overlap = compare_load_q;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      store_valid_q <= '0;
-      store_start_q <= '0;
-      store_end_q   <= '0;
-      total_q       <= '0;
-      fail_q        <= 1'b0;
-      fail_index_q  <= '0;
+      fail_q       <= 1'b0;
+      fail_index_q <= '0;
     end else if (accept_i) begin
-      store_valid_q <= '0;
-      total_q       <= '0;
-      fail_q        <= 1'b0;
-      fail_index_q  <= '0;
-    end else if (first_valid_q) begin
-      if (first_store_q) begin
-        store_valid_q[first_index_q] <= 1'b1;
-        store_start_q[first_index_q] <= first_start_q;
-        store_end_q[first_index_q]   <= first_end_q;
-        total_q                      <= total_next;
-      end
-      if (!fail_q && (overlap || over_capacity)) begin
-        fail_q       <= 1'b1;
-        fail_index_q <= first_index_q;
-      end
+      fail_q       <= 1'b0;
+      fail_index_q <= '0;
+    end else if (compare_valid_q && !fail_q && (overlap || compare_capacity_q)) begin
+      fail_q       <= 1'b1;
+      fail_index_q <= compare_index_q;
     end
   end
 
-  assign done_o  = active_i && (index_q == count_i) && !select_valid_q && !first_valid_q;
-  assign fail_o  = fail_q;
+  assign done_o = active_i && (index_q == count_i) && !select_valid_q && !first_valid_q
+      && !compare_valid_q;
+  assign fail_o = fail_q;
   assign index_o = fail_index_q;
 
   // ASSERTIONS
