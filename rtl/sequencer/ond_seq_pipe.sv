@@ -164,6 +164,7 @@ module ond_seq_pipe
   logic lane_store_mismatch;
   logic store_mismatch;
   logic credit_mismatch;
+  logic pg_select_mismatch;
   logic mismatch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,7 +174,7 @@ module ond_seq_pipe
       mismatch_q <= (fire != fire_check)
           || (fire && ((issue_i.last != issue_check_i.last)
           || (issue_i.to_store != issue_check_i.to_store)))
-          || lane_store_mismatch || store_mismatch || credit_mismatch;
+          || lane_store_mismatch || store_mismatch || credit_mismatch || pg_select_mismatch;
     end
   end
 
@@ -305,7 +306,12 @@ module ond_seq_pipe
   // PARAMETER GENERATOR FORWARDING
   // Lane 0 follows the generator one cycle late; p stays at the last value
   // set so that operations still in the lanes finish with their own modulus.
+  // The select is held once for the lane control, once for its check copy and
+  // once for the immediates, so that no one register drives every operand
+  // select of lane 0, and the copies are compared with the primary.
   logic       pg_active_q;
+  logic       pg_active_check_copy_q;
+  logic       pg_active_imm_copy_q;
   lane_ctrl_t pg_ctrl_q;
   lane_ctrl_t pg_ctrl_check_inv_q;
   operand_t   pg_imm_x_q;
@@ -317,7 +323,9 @@ module ond_seq_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r2_q                <= '0;
-      pg_active_q         <= 1'b0;
+      pg_active_q            <= 1'b0;
+      pg_active_check_copy_q <= 1'b0;
+      pg_active_imm_copy_q   <= 1'b0;
       pg_ctrl_q           <= '0;
       pg_ctrl_check_inv_q <= '1;
       pg_imm_x_q          <= '0;
@@ -329,7 +337,9 @@ module ond_seq_pipe
       if (const_load_i) begin
         r2_q <= '{value: job_r2_i, residue: r2_residue, poison: 1'b0};
       end
-      pg_active_q         <= pg_busy_i;
+      pg_active_q            <= pg_busy_i;
+      pg_active_check_copy_q <= pg_busy_i;
+      pg_active_imm_copy_q   <= pg_busy_i;
       pg_ctrl_q           <= pg_busy_i ? pg_lane_ctrl_i : '0;
       pg_ctrl_check_inv_q <= pg_busy_i ? ~pg_lane_ctrl_check_i : '1;
       pg_imm_x_q          <= pg_imm_x_i;
@@ -345,6 +355,8 @@ module ond_seq_pipe
     end
   end
 
+  assign pg_select_mismatch = (pg_active_check_copy_q != pg_active_q)
+      || (pg_active_imm_copy_q != pg_active_q);
   assign lane_p_o         = lane_p_q;
   assign lane_p_inv_neg_o = lane_p_inv_neg_q;
 
@@ -359,11 +371,15 @@ module ond_seq_pipe
       imm_w_o[lane].poison    = lane_store_mismatch;
     end
     if (pg_active_q) begin
-      lane_ctrl_o[0]       = pg_ctrl_q;
+      lane_ctrl_o[0] = pg_ctrl_q;
+    end
+    if (pg_active_check_copy_q) begin
       lane_ctrl_check_o[0] = ~pg_ctrl_check_inv_q;
-      imm_x_o[0]           = pg_imm_x_q;
-      imm_y_o[0]           = pg_imm_y_q;
-      imm_w_o[0]           = pg_imm_w_q;
+    end
+    if (pg_active_imm_copy_q) begin
+      imm_x_o[0] = pg_imm_x_q;
+      imm_y_o[0] = pg_imm_y_q;
+      imm_w_o[0] = pg_imm_w_q;
     end
   end
 
