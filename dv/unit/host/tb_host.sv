@@ -582,6 +582,7 @@ module tb_host;
   // one-shot detection on a chosen beat of a chosen descriptor, whose beats
   // then arrive corrupted
   bit                desc_fault_armed = 1'b0;
+  int unsigned       desc_fault_fetches = 1;  // fetches of that descriptor to fault
   u64_t              desc_fault_addr;
   int unsigned       desc_fault_beat;
   bit                desc_fault_this;
@@ -615,7 +616,10 @@ module tb_host;
         fetch_error_this = fetch_error_armed && (fetch_error_addr == desc_addr);
         if (fetch_error_this) fetch_error_armed = 1'b0;
         desc_fault_this = desc_fault_armed && (desc_fault_addr == desc_addr);
-        if (desc_fault_this) desc_fault_armed = 1'b0;
+        if (desc_fault_this) begin
+          if (desc_fault_fetches > 1) desc_fault_fetches--;
+          else desc_fault_armed = 1'b0;
+        end
       end
       desc_fault <= 1'b0;
       if (desc_streaming && chance(desc_valid_percent)) begin
@@ -681,7 +685,9 @@ module tb_host;
             ));
       expected_fetch_error.delete(key);
       next_index_model[record.ring] = record.index + 16'd1;
-      halted_model[record.ring] = 1'b1;
+      if (record.error != ErrFetchFault || ring_ctrl_sw[record.ring][1]) begin
+        halted_model[record.ring] = 1'b1;
+      end
       reserved_model++;
     end else begin
       check(1'b0, $sformatf("unexpected record %h", record));
@@ -769,6 +775,7 @@ module tb_host;
     idle_fault_model = 0;
     idle_fault_pulses = 0;
     desc_fault_armed = 1'b0;
+    desc_fault_fetches = 1;
     desc_faults = 0;
     reserved_model = 0;
     fatal_model = 1'b0;
@@ -1513,6 +1520,105 @@ module tb_host;
     cpl_consume_all();
   endtask
 
+  // A detection in both fetches of one entry. The entry gets a FETCH_FAULT
+  // record with the tag as fetched (the model flips data bit 3 of every beat
+  // of a faulted fetch), is never run, and its ring halts only with
+  // HALT_ON_ERROR. The other entries run.
+  task automatic test_fetch_fault(bit halt_on_error);
+    expect_t     entry;
+    logic [15:0] index;
+    int unsigned fetches_before;
+    word_t       ctrl;
+    cpl_setup(64'h0000_000D_0000_0000, 4);
+    ctrl = constant("OND_RING_CTRL_ENABLE");
+    if (halt_on_error) ctrl |= constant("OND_RING_CTRL_HALT_ON_ERROR");
+    ring_setup(2, 64'h0000_0000_D200_0000, 3, ctrl);
+    index = ring_prod_sw[2] + 16'd1;
+    desc_fault_armed = 1'b1;
+    desc_fault_fetches = 2;
+    desc_fault_addr = descriptor_addr(2, index);
+    desc_fault_beat = random_below(DescBeats);
+    fetches_before = fetches;
+    ring_push(2, 1, ErrNone, ErrNone, 1'b0, 300);
+    ring_push(2, 2, ErrNone, ErrNone, 1'b0, 10);
+    entry.record = '0;
+    entry.record.error = ErrFetchFault;
+    entry.record.detector = DetDma;
+    entry.record.ring = 2'd2;
+    entry.record.index = index;
+    entry.record.tag = memory_descriptor(desc_fault_addr).header.tag ^ 16'h0008;
+    entry.last = 1'b1;
+    expected_fetch_error[key_of(2, index, 0)] = entry;
+    drain("fetch fault");
+    check(desc_faults == 2, $sformatf("two fetches reported a detection (%0d)", desc_faults));
+    check(!handed.exists(key_of(2, index, 0)), "no job for an entry that failed twice");
+    if (halt_on_error) begin
+      check(fetches == fetches_before + 3, $sformatf(
+            "failed entry fetched twice, ring halted (%0d fetches)", fetches - fetches_before));
+      check(!handed.exists(key_of(2, index + 16'd1, 0)), "ring halted after a fetch fault");
+      check_counters("fetch fault, halted");
+      halted_model[2] = 1'b0;
+      lite_write(ring_addr("OND_RING_STATUS", 2), constant("OND_RING_STATUS_HALTED"));
+      drain("after fetch fault");
+    end
+    check(fetches == fetches_before + 4, $sformatf(
+          "failed entry fetched exactly twice (%0d fetches for 3 entries)",
+          fetches - fetches_before));
+    check(handed.exists(key_of(2, index - 16'd1, 0)) && handed.exists(key_of(2, index + 16'd1, 0)),
+          "the entries around the failed one ran");
+    check_counters("fetch fault");
+    lite_write(ring_addr("OND_RING_CTRL", 2), 0);
+    ring_ctrl_sw[2] = 0;
+    cpl_consume_all();
+  endtask
+
+  // One bit of a copy of the record fields is flipped while the job runs (a
+  // force released at once, so the register keeps the flipped value until its
+  // next write). The ring manager reports it once, to end the job, and the
+  // record still names the right ring, index, tag and attempt.
+  int unsigned job_fault_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.job_fault_o) job_fault_pulses++;
+  end
+
+  task automatic test_record_fields(bit flip_check_copy);
+    int unsigned position;
+    int unsigned width;
+    logic [63:0] value;
+    cpl_setup(64'h0000_000E_0000_0000, 4);
+    ring_setup(1, 64'h0000_0000_E100_0000, 2, constant("OND_RING_CTRL_ENABLE"));
+    ring_push(1, 1, ErrNone, ErrNone, 1'b0, 200);
+    while (!seq_busy) @(posedge clk);
+    wait_cycles(5);
+    job_fault_pulses = 0;
+    @(negedge clk);
+    if (flip_check_copy) begin
+      width = $bits(u_dut.u_ring_mgr.u_handover.fields_check_n_q);
+      position = random_below(width);
+      value = 64'(u_dut.u_ring_mgr.u_handover.fields_check_n_q);
+      value[position] = ~value[position];
+      force u_dut.u_ring_mgr.u_handover.fields_check_n_q = value;
+      #1;
+      release u_dut.u_ring_mgr.u_handover.fields_check_n_q;
+    end else begin
+      width = $bits(u_dut.u_ring_mgr.u_handover.fields_q);
+      position = random_below(width);
+      value = 64'(u_dut.u_ring_mgr.u_handover.fields_q);
+      value[position] = ~value[position];
+      force u_dut.u_ring_mgr.u_handover.fields_q = value;
+      #1;
+      release u_dut.u_ring_mgr.u_handover.fields_q;
+    end
+    drain("record fields");
+    check(job_fault_pulses == 1, $sformatf(
+          "record field flip at bit %0d reported once (%0d)", position, job_fault_pulses));
+    check_counters("record fields");
+    lite_write(ring_addr("OND_RING_CTRL", 1), 0);
+    ring_ctrl_sw[1] = 0;
+    cpl_consume_all();
+  endtask
+
   // SEQUENCE
   task automatic announce(string name);
     $display("cycle %0d: %s (%0d passed, %0d failed)", cycle, name, passed, failed);
@@ -1602,6 +1708,18 @@ module tb_host;
     apply_reset();
     announce("test_held_parity");
     test_held_parity(1'b1);
+    apply_reset();
+    announce("test_fetch_fault");
+    test_fetch_fault(1'b0);
+    apply_reset();
+    announce("test_fetch_fault");
+    test_fetch_fault(1'b1);
+    apply_reset();
+    announce("test_record_fields");
+    test_record_fields(1'b0);
+    apply_reset();
+    announce("test_record_fields");
+    test_record_fields(1'b1);
     apply_reset();
     announce("test_random");
     test_random();
