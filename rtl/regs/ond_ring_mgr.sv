@@ -118,6 +118,7 @@ module ond_ring_mgr
   logic       [  RingCount-1:0]                 fail_once_q;  // next entry has failed one fetch
   logic                                         pf_fail;
   logic                                         pf_second;
+  logic                                         pf_clean_drop;
   logic       [  DescBeats-1:0][ DataWidth-1:0] pf_data_q;
   logic       [  DescWords-1:0]                 pf_parity_q;  // even parity per 32-bit word
   logic                                         pf_fault_q;  // DMA detection in this fetch
@@ -127,6 +128,8 @@ module ond_ring_mgr
   logic                                         pf_drop;
 
   // CURRENT JOB
+  job_t                                         job_q;
+  job_parity_t                                  job_parity_q;
   logic                                         job_valid_q;
   logic                                         job_active_q;  // offered and not yet finished
   logic                                         job_retry_q;  // two completion entries held
@@ -241,6 +244,7 @@ module ond_ring_mgr
       && (pf_owner_bad || (!pf_final_q && (pf_fault_q || pf_parity_bad)));
   assign pf_second = pf_fail && !pf_owner_bad && fail_once_q[pf_ring_q];
   assign pf_discard_fault = pf_fail && !pf_second;
+  assign pf_clean_drop = (pf_state_q == PfReady) && pf_drop && !pf_fail;
 
   assign offer_new = (pf_state_q == PfReady) && !pf_drop && !pf_fail && !pf_final_q
       && !pf_resp_q[1] && !job_active_q && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth))
@@ -343,10 +347,12 @@ module ond_ring_mgr
 
       halted_q <= (halted_q & ~ring_halt_clear_i) | halt_set;
 
-      // A base or size write names another descriptor, so its count restarts
+      // A base or size write names another descriptor, and a descriptor
+      // dropped by a disable, halt or STOP is fetched afresh, so the count
+      // restarts with either
       for (int unsigned ring = 0; ring < RingCount; ring++) begin
-        if (ring_discard_i[ring]
-            || ((offer_new || fetch_error_done) && (pf_ring_q == ring_id_t'(ring)))) begin
+        if (ring_discard_i[ring] || ((offer_new || fetch_error_done || pf_clean_drop)
+            && (pf_ring_q == ring_id_t'(ring)))) begin
           fail_once_q[ring] <= 1'b0;
         end else if (pf_discard_fault && !pf_owner_bad && (pf_ring_q == ring_id_t'(ring))) begin
           fail_once_q[ring] <= 1'b1;
@@ -487,34 +493,57 @@ module ond_ring_mgr
   end
 
   // HAND-OVER REGISTER
-  logic [DescWords-1:0] pf_word_parity;
+  // The descriptor keeps the word parity of the fetch, which the sequencer
+  // takes over with it. Payload carries no reset; job_valid_q qualifies it.
+  logic job_restore;
 
-  assign pf_word_parity = pf_parity_q;
+  always_ff @(posedge clk_i) begin
+    if (offer_new) begin
+      job_q.descriptor  <= descriptor_t'(pf_data_q);
+      job_q.ring        <= 2'(pf_ring_q);
+      job_q.index       <= 16'(pf_index_q);
+      job_q.attempt     <= 1'b0;
+      job_q.slot_mask   <= ring_slot_mask_i[pf_ring_q];
+      job_q.set_mask    <= ring_set_mask_i[pf_ring_q];
+      job_parity_q.words <= pf_parity_q;
+      job_parity_q.masks <= ^{ring_slot_mask_i[pf_ring_q], ring_set_mask_i[pf_ring_q]};
+    end else if (offer_retry) begin
+      job_q.attempt <= 1'b1;
+    end else if (job_restore) begin
+      job_q.ring                  <= 2'(job_ring);
+      job_q.index                 <= 16'(job_index);
+      job_q.descriptor.header.tag <= job_tag;
+      job_q.attempt               <= job_attempt;
+    end
+  end
 
+  // RECORD FIELD COPY
   ond_ring_handover #(
       .RingWidth (RingWidth),
       .IndexWidth(IndexWidth)
   ) u_handover (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .load_i      (offer_new),
-      .retry_i     (offer_retry),
-      .descriptor_i(descriptor_t'(pf_data_q)),
-      .parity_i    (pf_word_parity),
-      .ring_i      (pf_ring_q),
-      .index_i     (pf_index_q),
-      .slot_mask_i (ring_slot_mask_i[pf_ring_q]),
-      .set_mask_i  (ring_set_mask_i[pf_ring_q]),
-      .job_o       (job_o),
-      .job_parity_o(job_parity_o),
-      .ring_o      (job_ring),
-      .index_o     (job_index),
-      .tag_o       (job_tag),
-      .attempt_o   (job_attempt),
-      .fault_o     (job_fault_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .load_i           (offer_new),
+      .retry_i          (offer_retry),
+      .ring_i           (pf_ring_q),
+      .index_i          (pf_index_q),
+      .tag_i            (pf_data_q[0][15:0]),
+      .primary_ring_i   (ring_id_t'(job_q.ring)),
+      .primary_index_i  (index_t'(job_q.index)),
+      .primary_tag_i    (job_q.descriptor.header.tag),
+      .primary_attempt_i(job_q.attempt),
+      .ring_o           (job_ring),
+      .index_o          (job_index),
+      .tag_o            (job_tag),
+      .attempt_o        (job_attempt),
+      .restore_o        (job_restore),
+      .fault_o          (job_fault_o)
   );
 
-  assign job_valid_o = job_valid_q;
+  assign job_valid_o  = job_valid_q;
+  assign job_o        = job_q;
+  assign job_parity_o = job_parity_q;
 
   // COMPLETION ROOM FLAGS
   // The room flags lag the claim pointer by a cycle to keep the subtract off

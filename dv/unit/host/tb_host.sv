@@ -1583,9 +1583,10 @@ module tb_host;
   end
 
   task automatic test_record_fields(bit flip_check_copy);
+    localparam int unsigned JobAttemptBit = NumSets + 8;
+    localparam int unsigned JobTagBit = JobAttemptBit + 1 + 16 + RingIdWidth;
     int unsigned position;
-    int unsigned width;
-    logic [63:0] value;
+    logic [$bits(job_t)-1:0] value;
     cpl_setup(64'h0000_000E_0000_0000, 4);
     ring_setup(1, 64'h0000_0000_E100_0000, 2, constant("OND_RING_CTRL_ENABLE"));
     ring_push(1, 1, ErrNone, ErrNone, 1'b0, 200);
@@ -1594,21 +1595,21 @@ module tb_host;
     job_fault_pulses = 0;
     @(negedge clk);
     if (flip_check_copy) begin
-      width = $bits(u_dut.u_ring_mgr.u_handover.fields_check_n_q);
-      position = random_below(width);
-      value = 64'(u_dut.u_ring_mgr.u_handover.fields_check_n_q);
+      position = random_below($bits(u_dut.u_ring_mgr.u_handover.fields_check_n_q));
+      value = '0;
+      value[63:0] = 64'(u_dut.u_ring_mgr.u_handover.fields_check_n_q);
       value[position] = ~value[position];
-      force u_dut.u_ring_mgr.u_handover.fields_check_n_q = value;
+      force u_dut.u_ring_mgr.u_handover.fields_check_n_q = value[63:0];
       #1;
       release u_dut.u_ring_mgr.u_handover.fields_check_n_q;
     end else begin
-      width = $bits(u_dut.u_ring_mgr.u_handover.fields_q);
-      position = random_below(width);
-      value = 64'(u_dut.u_ring_mgr.u_handover.fields_q);
+      // attempt, index, ring or TAG in the hand-over register
+      position = JobAttemptBit + random_below(JobTagBit + 16 - JobAttemptBit);
+      value = u_dut.u_ring_mgr.job_q;
       value[position] = ~value[position];
-      force u_dut.u_ring_mgr.u_handover.fields_q = value;
+      force u_dut.u_ring_mgr.job_q = value;
       #1;
-      release u_dut.u_ring_mgr.u_handover.fields_q;
+      release u_dut.u_ring_mgr.job_q;
     end
     drain("record fields");
     check(job_fault_pulses == 1, $sformatf(
