@@ -118,7 +118,7 @@ module ond_ring_mgr
   logic       [  RingCount-1:0]                 fail_once_q;  // next entry has failed one fetch
   logic                                         pf_fail;
   logic                                         pf_second;
-  logic                                         pf_clean_drop;
+  logic                                         pf_dropped;
   logic       [  DescBeats-1:0][ DataWidth-1:0] pf_data_q;
   logic       [  DescWords-1:0]                 pf_parity_q;  // even parity per 32-bit word
   logic                                         pf_fault_q;  // DMA detection in this fetch
@@ -244,7 +244,7 @@ module ond_ring_mgr
       && (pf_owner_bad || (!pf_final_q && (pf_fault_q || pf_parity_bad)));
   assign pf_second = pf_fail && !pf_owner_bad && fail_once_q[pf_ring_q];
   assign pf_discard_fault = pf_fail && !pf_second;
-  assign pf_clean_drop = (pf_state_q == PfReady) && pf_drop && !pf_fail;
+  assign pf_dropped = (pf_state_q == PfReady) && pf_drop;
 
   assign offer_new = (pf_state_q == PfReady) && !pf_drop && !pf_fail && !pf_final_q
       && !pf_resp_q[1] && !job_active_q && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth))
@@ -348,10 +348,10 @@ module ond_ring_mgr
       halted_q <= (halted_q & ~ring_halt_clear_i) | halt_set;
 
       // A base or size write names another descriptor, and a descriptor
-      // dropped by a disable, halt or STOP is fetched afresh, so the count
-      // restarts with either
+      // dropped by a disable, halt, STOP or FATAL is fetched afresh, so the
+      // count restarts with either, also when the dropped fetch failed
       for (int unsigned ring = 0; ring < RingCount; ring++) begin
-        if (ring_discard_i[ring] || ((offer_new || fetch_error_done || pf_clean_drop)
+        if (ring_discard_i[ring] || ((offer_new || fetch_error_done || pf_dropped)
             && (pf_ring_q == ring_id_t'(ring)))) begin
           fail_once_q[ring] <= 1'b0;
         end else if (pf_discard_fault && !pf_owner_bad && (pf_ring_q == ring_id_t'(ring))) begin
