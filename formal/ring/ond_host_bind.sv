@@ -30,5 +30,8 @@ bind ond_ring_mgr ond_host_props #(
     .desc_req_ready_i(desc_req_ready_i),
     .desc_req_addr_i (desc_req_addr_o),
     .desc_fault_i    (desc_fault_i),
-    .offer_i         (offer_new)
+    .offer_i         (offer_new),
+    .fetch_failed_i  (pf_fail),
+    .fetch_dropped_i (pf_dropped),
+    .fetch_final_i   (pf_final_q)
 );

@@ -34,7 +34,10 @@ module ond_host_props
     input logic                                         desc_req_ready_i,
     input addr_t                                        desc_req_addr_i,
     input logic                                         desc_fault_i,
-    input logic                                         offer_i
+    input logic                                         offer_i,
+    input logic                                         fetch_failed_i,
+    input logic                                         fetch_dropped_i,
+    input logic                                         fetch_final_i
 );
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -62,6 +65,7 @@ module ond_host_props
   addr_t                                    fetch_addr_q;
   logic                                     fetch_faulted_q;
   addr_t                                    entry_addr;
+  logic     [RingCount-1:0][           1:0] failed_q;  // failed fetches of the next entry
 
   assign handed = job_valid_i && job_ready_i;
   assign handed_first = handed && !job_i.attempt;
@@ -88,6 +92,7 @@ module ond_host_props
       ring_open_q     <= '0;
       fetch_addr_q    <= '0;
       fetch_faulted_q <= 1'b0;
+      failed_q        <= '0;
     end else begin
       job_valid_q <= job_valid_i;
       stop_q      <= stop_i;
@@ -105,6 +110,18 @@ module ond_host_props
         taken_q[ring] <= taken_q[ring]
             + index_t'(handed_first && (job_ring == ring_id_t'(ring)))
             + index_t'(fetch_error_i && (fetch_ring_i == ring_id_t'(ring)));
+      end
+
+      // The count restarts when the entry is offered or closed, on a base or
+      // size write, and when its waiting descriptor is dropped
+      for (int unsigned ring = 0; ring < RingCount; ring++) begin
+        if (ring_discard_i[ring] || ((offer_i || fetch_error_i || fetch_dropped_i)
+            && (fetch_ring_i == ring_id_t'(ring)))) begin
+          failed_q[ring] <= '0;
+        end else if (fetch_failed_i && (fetch_ring_i == ring_id_t'(ring))
+                     && (failed_q[ring] != 2'd3)) begin
+          failed_q[ring] <= failed_q[ring] + 2'd1;
+        end
       end
 
       if (handed) begin
@@ -176,5 +193,17 @@ module ond_host_props
   FaultyFetchNotOffered :
   assert property (@(posedge clk_i) !rst_ni || !offer_i || !fetch_faulted_q)
   else $error("ring property FaultyFetchNotOffered failed");
+
+  // An entry fails at most two fetches in a row, and the second failure
+  // closes it with a FETCH_FAULT record
+  FetchFailsAtMostTwice :
+  assert property (@(posedge clk_i)
+      !rst_ni || !fetch_failed_i || (failed_q[fetch_ring_i] < 2'd2))
+  else $error("ring property FetchFailsAtMostTwice failed");
+
+  FetchFaultAfterTwo :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(fetch_error_i && fetch_final_i) || (failed_q[fetch_ring_i] == 2'd2))
+  else $error("ring property FetchFaultAfterTwo failed");
 
 endmodule

@@ -270,6 +270,7 @@ module ond_ring_formal
              && (u_mgr.pf_index_q == faulted_index_q));
       cover (job_valid && job_ready_i && job.attempt);
       cover (u_mgr.fetch_error_done);
+      cover (u_mgr.fetch_error_done && u_mgr.pf_final_q);
       cover (u_mgr.pf_stale_q && desc_rsp_valid_i && desc_rsp_last_i);
       cover (job_valid && job_ready_i && (job.ring == 2'd1) && (job.index == 16'd1));
       cover (rec_done_i && (ring_cons[1] == index_t'(1)) && (ring_cons[0] == index_t'(1)));
