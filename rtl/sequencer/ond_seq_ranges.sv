@@ -30,6 +30,48 @@ module ond_seq_ranges
   typedef logic [EndWidth-1:0] end_t;
   typedef logic [HighWidth-1:0] high_t;
 
+  // HIGH INCREMENT
+  // The upper bits of the end address are also needed plus one. The all-ones
+  // flag of each byte is registered with the address, and the carry into a
+  // byte is formed from those flags, because a plain increment was built as
+  // one ripple chain across all of them.
+  localparam int unsigned HighBytes = (HighWidth + 7) / 8;
+
+  typedef logic [HighBytes-1:0] byte_flags_t;
+
+  function automatic byte_flags_t byte_ones(high_t value);
+    byte_flags_t ones;
+    ones = '0;
+    for (int unsigned position = 0; position < HighWidth; position++) begin
+      if (position % 8 == 0) begin
+        ones[position/8] = 1'b1;
+      end
+      ones[position/8] &= value[position];
+    end
+    return ones;
+  endfunction
+
+  function automatic high_t increment(high_t value, byte_flags_t ones);
+    byte_flags_t byte_carry;
+    high_t       result;
+    logic        run;
+    for (int unsigned index = 0; index < HighBytes; index++) begin
+      byte_carry[index] = 1'b1;
+      for (int unsigned lower = 0; lower < index; lower++) begin
+        byte_carry[index] &= ones[lower];
+      end
+    end
+    run = 1'b0;
+    for (int unsigned position = 0; position < HighWidth; position++) begin
+      if (position % 8 == 0) begin
+        run = byte_carry[position/8];
+      end
+      result[position] = value[position] ^ run;
+      run &= value[position];
+    end
+    return result;
+  endfunction
+
   // SELECT STAGE
   // The command words are registered before the byte range is formed, and
   // the range is registered before any compare, because the end address is
@@ -41,6 +83,7 @@ module ond_seq_ranges
   addr_t                    select_addr_q;
   logic    [           5:0] select_width_q;
   logic    [BytesWidth-1:0] select_bytes_q;
+  byte_flags_t              select_ones_q;
   logic                     take;
 
   assign take     = active_i && (index_q < count_i);
@@ -55,6 +98,7 @@ module ond_seq_ranges
       select_addr_q   <= '0;
       select_width_q  <= '0;
       select_bytes_q  <= '0;
+      select_ones_q   <= '0;
     end else if (accept_i) begin
       index_q        <= '0;
       select_valid_q <= 1'b0;
@@ -65,6 +109,7 @@ module ond_seq_ranges
         select_index_q  <= index_q;
         select_opcode_q <= opcode_i;
         select_addr_q   <= addr_i;
+        select_ones_q   <= byte_ones(high_t'(addr_i[AxiAddrWidth-1:BytesWidth]));
         select_width_q  <= width_i;
         select_bytes_q  <= BytesWidth'(width_i) << (log_n_i - log_n_t'(3));
       end
@@ -88,6 +133,7 @@ module ond_seq_ranges
   logic  [          BytesWidth:0] low_end;
 
   assign low_end = {1'b0, select_addr_q[BytesWidth-1:0]} + {1'b0, select_bytes_q};
+
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,7 +159,8 @@ module ond_seq_ranges
         first_end_low_q   <= low_end[BytesWidth-1:0];
         first_end_carry_q <= low_end[BytesWidth];
         first_end_high_q  <= high_t'(select_addr_q[AxiAddrWidth-1:BytesWidth]);
-        first_end_next_q  <= high_t'(select_addr_q[AxiAddrWidth-1:BytesWidth]) + high_t'(1);
+        first_end_next_q  <= increment(high_t'(select_addr_q[AxiAddrWidth-1:BytesWidth]),
+                                       select_ones_q);
         first_beats_q     <= store_beats(select_addr_q[LogBeatBytes-1:0], select_width_q, log_n_i);
       end
     end
