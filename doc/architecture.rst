@@ -138,6 +138,56 @@ omega^(n/2) = -1, psi^-n = -1), so a wrong root or a fault in any step is
 caught. A set at n = 1024 takes about 3,400 cycles. The set stays invalid
 from the start of PARAM until every check has passed.
 
+Lane 0 takes its control and immediates from the generator one cycle after
+the generator's busy flag. That select is held in three registers, for the
+lane control, its check copy and the immediates, and the copies are compared
+with the first, so that no register drives every operand select of lane 0.
+
+Ring manager
+------------
+
+The ring manager serves the four rings round robin at job boundaries. It
+fetches the next descriptor of the chosen ring into a prefetch buffer while
+the current job runs and keeps even parity over each 32-bit word of it. The
+ring select of the buffer is held three times (for the offer decision, the
+entry address and everything else) and the index once, under one parity
+bit. The copies and the word parity are compared in every cycle that the
+descriptor waits, and combinationally in the cycle of the offer, so a flip
+in that cycle still stops the copy into the hand-over register.
+
+A fetch fails on a DMA detection during the fetch or a parity mismatch while
+the descriptor waits. We discard the first failure and fetch the entry
+again. Each ring keeps one bit that says its next entry has failed once, and
+a second failure keeps the descriptor in the buffer with a FETCH_FAULT record
+owed, which is written at the next job boundary like a bus error record.
+The bit is cleared when the entry is taken or closed, on a base or size
+write, and when the waiting descriptor is dropped by a disable, halt, STOP or
+FATAL without a failure of its own. A mismatch of the ring or index copies
+leaves the entry in doubt, so it is discarded, counted in
+``IDLE_FAULT_COUNT`` and not charged to the bound.
+
+The hand-over register takes the descriptor with the word parity of the
+fetch, and the sequencer forms the parity of its held words from those
+parity bits and the bits it leaves behind (reserved fields), never from the
+held bits themselves. A flip of the hand-over register, in the cycle of the
+accept included, is therefore found by the sequencer's own check of its held
+words, which ends the job with FAULT and detector 5. The job starts at the
+accept. An offer is made only while the sequencer is ready, and an idle
+sequencer stays ready, so the register holds a job that has not started only
+in the cycle of the accept.
+
+The fields that the record needs while the job runs (ring, index, TAG and
+attempt) are held twice, the second copy inverted, each with its own parity
+bit. The record takes the copy whose parity holds, and a copy that fails is
+written again from the other one. A failed copy raises ``job_fault_o`` for
+one cycle, which the sequencer treats like its own parity error, so the job
+ends with FAULT and detector 5 and its record still goes to the right ring.
+
+The completion claim adds one or two entries at an offer and gives one back
+when a job with a second entry reserved finishes without a retry. The three
+sums are formed from the claim register ahead of the offer decision, which
+only selects one of them.
+
 DMA
 ---
 
@@ -343,7 +393,9 @@ and only then gives the result. A job that staged nothing goes straight to
 its result, so jobs on resident slots spend no cycles on the commit.
 
 Two checks of the job's descriptor run after the field, mask and set checks,
-one command a cycle, and only in a job with a LOAD or STORE:
+one command a cycle, and only in a job with a LOAD or STORE. Each range
+compare is split into a high and a low part and registered before the
+failure is decided, so the scan ends three cycles after its last command.
 
 - The STOREs of the job together must fit in StagingBeats beats, counted
   with ``store_beats()`` from each buffer's offset in the beat. The first

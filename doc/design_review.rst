@@ -240,9 +240,13 @@ were reviewed in the same way before they were built.
        a wrong address with a success record.
      - high
      - A detection in the fetch of a descriptor for a job that has not
-       started discards it, and it is fetched again. The held descriptor
-       carries parity per word until it is handed over.
-     - fault_prefetch, unit host, make formal (FaultyFetchNotOffered)
+       started discards it, and it is fetched again, once. A second failure
+       closes the entry with a FETCH_FAULT record. The word parity of the
+       fetch goes with the descriptor into the sequencer's held words, and
+       the record fields are held in two checked copies.
+     - fault_prefetch, unit host (test_fetch_fault, test_record_fields),
+       make formal (FaultyFetchNotOffered, FetchFailsAtMostTwice,
+       FetchFaultAfterTwo)
    * - S11
      - STORE s1 to T, then LOAD s2 from T in the same job. The LOAD reads
        memory from before the job, because the STORE waits for the commit, so
