@@ -160,9 +160,9 @@ the descriptor waits. We discard the first failure and fetch the entry
 again. Each ring keeps one bit that says its next entry has failed once, and
 a second failure keeps the descriptor in the buffer with a FETCH_FAULT record
 owed, which is written at the next job boundary like a bus error record.
-The bit is cleared when the entry is taken or closed, on a base or size
+The bit is cleared when the entry is offered or closed, on a base or size
 write, and when the waiting descriptor is dropped by a disable, halt, STOP or
-FATAL without a failure of its own. A mismatch of the ring or index copies
+FATAL, because the entry is then fetched afresh. A mismatch of the ring or index copies
 leaves the entry in doubt, so it is discarded, counted in
 ``IDLE_FAULT_COUNT`` and not charged to the bound.
 
