@@ -635,7 +635,9 @@ module ond_seq_ctrl
 
   // RESULT REGISTER
   // The result leaves one cycle after the decision, from flops, so that
-  // the register file's counters do not see the decision logic.
+  // the register file's counters do not see the decision logic. The register
+  // follows the accounting until the result state holds it, so the late
+  // finish decision does not reach its enable.
   job_result_t result_q;
   logic        result_valid_q;
 
@@ -645,7 +647,7 @@ module ond_seq_ctrl
       result_q       <= '0;
     end else begin
       result_valid_q <= finish;
-      if (finish) begin
+      if (!result_stage) begin
         result_q <= job_result;
       end
     end
@@ -694,6 +696,7 @@ module ond_seq_ctrl
   `OND_ASSERT(CtrlVerifyWritesNothing, verify_active_q |-> !cur_writes_q)
   `OND_ASSERT(CtrlMainAfterList, launch_main && !is_param |-> (chk_ptr_q == chk_count_q))
   `OND_ASSERT(CtrlSuccessNoAbort, (finish && !recovering) |-> !chk_abort_i)
+  `OND_ASSERT(CtrlResultHeld, result_valid_q |-> result_stage)
   `OND_ASSERT(CtrlNoRetryAfterCommit, (result_valid_o && committed_q) |-> !result_o.retry_allowed)
   `OND_ASSERT(CtrlCommitBusyInJob, commit_busy_i |-> commit_wait_q)
   `OND_ASSERT_KNOWN(CtrlResultKnown, result_valid_o, result_o)
