@@ -679,7 +679,18 @@ module ond_ring_mgr
 
   // A detection outside a fetch belongs to no descriptor and is only counted
   assign pf_fetching = (pf_state_q == PfReceive) || ((pf_state_q == PfRequest) && desc_req_ready_i);
-  assign fetch_fault_o = pf_fail || (desc_fault_i && !pf_fetching);
+  // Registered, so the copy and parity compares stay off the counter's adder
+  logic fetch_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_fault_q <= 1'b0;
+    end else begin
+      fetch_fault_q <= pf_fail || (desc_fault_i && !pf_fetching);
+    end
+  end
+
+  assign fetch_fault_o = fetch_fault_q;
 
   // ASSERTIONS
   `OND_ASSERT_HANDSHAKE(DescReqStable, desc_req_valid_o, desc_req_ready_i, desc_req_addr_o)
