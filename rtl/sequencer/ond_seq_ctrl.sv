@@ -143,6 +143,7 @@ module ond_seq_ctrl
   logic               param_job_q;
   slot_mask_t         dst_mask_q;
   logic         [2:0] prep_index_q;
+  logic               prep_advance;
   opcode_e            cmd_opcode;
   slot_id_t           cmd_dst;
   slot_id_t           cmd_src_a;
@@ -180,6 +181,7 @@ module ond_seq_ctrl
       .dst_mask_o     (dst_mask_q),
       .err_parity_o   (job_err_parity),
       .select_i       (prep_index_q),
+      .select_step_i  (prep_advance),
       .opcode_o       (cmd_opcode),
       .dst_o          (cmd_dst),
       .src_a_o        (cmd_src_a),
@@ -409,6 +411,7 @@ module ond_seq_ctrl
       .prep_wait_o      (prep_wait),
       .prep_done_o      (prep_done),
       .prep_index_o     (prep_index_q),
+      .prep_advance_o   (prep_advance),
       .main_pass_i      (main_pass),
       .verify_pass_i    (verify_pass),
       .needs_verify_i   (needs_verify),

@@ -59,6 +59,7 @@ module ond_seq_flow
     output logic                           prep_wait_o,
     output logic                           prep_done_o,
     output logic         [            2:0] prep_index_o,
+    output logic                           prep_advance_o,  // prep_index_o steps this cycle
     // command plan
     input  pass_t                          main_pass_i,
     input  pass_t                          verify_pass_i,
@@ -135,6 +136,7 @@ module ond_seq_flow
   logic                          commit_wait_q;
 
   logic        [            2:0] prep_index_q;
+  logic                          prep_advance;
   pass_t                         main_pass_q;
   pass_t                         verify_pass_q;
   logic                          has_verify_q;
@@ -477,14 +479,16 @@ module ond_seq_flow
         xfer_sent_q <= 1'b1;
       end
 
-      if ((prep_state_q != PrepCheck) && (prep_state_d == PrepCheck)
-          && (job_state_q == JobRun)) begin
+      if (prep_advance) begin
         prep_index_q <= prep_index_q + 3'd1;
       end
     end
   end
 
+  assign prep_advance = (prep_state_q != PrepCheck) && (prep_state_d == PrepCheck)
+      && (job_state_q == JobRun);
   assign prep_index_o   = prep_index_q;
+  assign prep_advance_o = prep_advance;
   assign main_pass_o    = main_pass_q;
   assign verify_pass_o  = verify_pass_q;
   assign has_verify_o   = has_verify_q;

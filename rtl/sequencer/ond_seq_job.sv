@@ -29,6 +29,7 @@ module ond_seq_job
     output logic                       err_parity_o,
     // selected command
     input  logic         [        2:0] select_i,
+    input  logic                       select_step_i,    // select_i steps by one
     output opcode_e                    opcode_o,
     output slot_id_t                   dst_o,
     output slot_id_t                   src_a_o,
@@ -131,15 +132,33 @@ module ond_seq_job
   end
 
   // SELECTED COMMAND
-  // The 3-bit selects can name an eighth command, which reads as zero
+  // The 3-bit selects can name an eighth command, which reads as zero. The
+  // command under preparation is registered as the select steps, from the
+  // entry after the current one, so the select's fan-out into the held words
+  // stays off the paths that use the command. It keeps its own parity.
   localparam int unsigned CmdSelects = 8;
 
   held_cmd_t [CmdSelects-1:0] cmd_read;
+  logic      [CmdSelects-1:0] cmd_parity_read;
   held_cmd_t                  cmd_selected;
+  logic                       selected_parity_q;
 
   assign cmd_read[MaxCommands-1:0] = cmd_q;
   assign cmd_read[CmdSelects-1:MaxCommands] = '0;
-  assign cmd_selected  = cmd_read[select_i];
+  assign cmd_parity_read = CmdSelects'(cmd_parity_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_selected      <= '0;
+      selected_parity_q <= 1'b0;
+    end else if (accept_i) begin
+      cmd_selected      <= cmd_in[0];
+      selected_parity_q <= cmd_parity_in[0];
+    end else if (select_step_i) begin
+      cmd_selected      <= cmd_read[select_i+3'd1];
+      selected_parity_q <= cmd_parity_read[select_i+3'd1];
+    end
+  end
 
   assign count_o       = count_q;
   assign set_o         = set_q;
@@ -172,7 +191,8 @@ module ond_seq_job
   logic err_parity_q;
 
   always_comb begin
-    parity_bad = (^{count_q, set_q, slot_mask_q, set_mask_q}) != header_parity_q;
+    parity_bad = ((^{count_q, set_q, slot_mask_q, set_mask_q}) != header_parity_q)
+        || ((^cmd_selected) != selected_parity_q);
     for (int unsigned index = 0; index < MaxCommands; index++) begin
       parity_bad |= (^cmd_q[index]) != cmd_parity_q[index];
     end
@@ -337,6 +357,7 @@ module ond_seq_job
 
   // ASSERTIONS
   `OND_ASSERT(JobSelectInRange, select_i < 3'(MaxCommands))
+  `OND_ASSERT(JobSelectedFollows, !accept_i |=> (cmd_selected == cmd_read[select_i]))
   `OND_ASSERT(JobParamNamesNoSlot, (check_stage_i && param_only_o) |-> (job_dst_mask == '0))
   `OND_ASSERT_KNOWN(JobDecisionKnown, check_stage_i, check_error_o)
   `OND_ASSERT_KNOWN(JobParityKnown, 1'b1, err_parity_o)
