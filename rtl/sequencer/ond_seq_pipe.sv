@@ -164,7 +164,6 @@ module ond_seq_pipe
   logic lane_store_mismatch;
   logic store_mismatch;
   logic credit_mismatch;
-  logic pg_select_mismatch;
   logic mismatch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -174,7 +173,7 @@ module ond_seq_pipe
       mismatch_q <= (fire != fire_check)
           || (fire && ((issue_i.last != issue_check_i.last)
           || (issue_i.to_store != issue_check_i.to_store)))
-          || lane_store_mismatch || store_mismatch || credit_mismatch || pg_select_mismatch;
+          || lane_store_mismatch || store_mismatch || credit_mismatch;
     end
   end
 
@@ -218,6 +217,14 @@ module ond_seq_pipe
         imm_y_q[stage]              <= imm_y_q[stage-1];
         lane_store_q[stage]         <= lane_store_q[stage-1];
         lane_store_check_n_q[stage] <= lane_store_check_n_q[stage-1];
+      end
+
+      // Lane 0 takes the parameter generator's words into the registers that
+      // drive it, so no select sits between them and the lane
+      if (pg_busy_i) begin
+        lane_q[ReadLatency][0]           <= pg_lane_ctrl_i;
+        lane_check_inv_q[ReadLatency][0] <= ~pg_lane_ctrl_check_i;
+        imm_y_q[ReadLatency][0]          <= pg_imm_y_i;
       end
     end
   end
@@ -306,45 +313,29 @@ module ond_seq_pipe
   // PARAMETER GENERATOR FORWARDING
   // Lane 0 follows the generator one cycle late; p stays at the last value
   // set so that operations still in the lanes finish with their own modulus.
-  // The select is held once for the lane control, once for its check copy and
-  // once for the immediates, so that no one register drives every operand
-  // select of lane 0, and the copies are compared with the primary.
-  logic       pg_active_q;
-  logic       pg_active_check_copy_q;
-  logic       pg_active_imm_copy_q;
-  lane_ctrl_t pg_ctrl_q;
-  lane_ctrl_t pg_ctrl_check_inv_q;
-  operand_t   pg_imm_x_q;
-  operand_t   pg_imm_y_q;
-  operand_t   pg_imm_w_q;
-  coef_t      lane_p_q;
-  coef_t      lane_p_inv_neg_q;
+  // The control, its check copy and y are forwarded in the lane registers
+  // above, x is zero outside the generator, and only w keeps a select.
+  logic     pg_active_q;
+  operand_t pg_imm_x_q;
+  operand_t pg_imm_w_q;
+  coef_t    lane_p_q;
+  coef_t    lane_p_inv_neg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r2_q                <= '0;
-      pg_active_q            <= 1'b0;
-      pg_active_check_copy_q <= 1'b0;
-      pg_active_imm_copy_q   <= 1'b0;
-      pg_ctrl_q           <= '0;
-      pg_ctrl_check_inv_q <= '1;
-      pg_imm_x_q          <= '0;
-      pg_imm_y_q          <= '0;
-      pg_imm_w_q          <= '0;
-      lane_p_q            <= '0;
-      lane_p_inv_neg_q    <= '0;
+      r2_q             <= '0;
+      pg_active_q      <= 1'b0;
+      pg_imm_x_q       <= '0;
+      pg_imm_w_q       <= '0;
+      lane_p_q         <= '0;
+      lane_p_inv_neg_q <= '0;
     end else begin
       if (const_load_i) begin
         r2_q <= '{value: job_r2_i, residue: r2_residue, poison: 1'b0};
       end
-      pg_active_q            <= pg_busy_i;
-      pg_active_check_copy_q <= pg_busy_i;
-      pg_active_imm_copy_q   <= pg_busy_i;
-      pg_ctrl_q           <= pg_busy_i ? pg_lane_ctrl_i : '0;
-      pg_ctrl_check_inv_q <= pg_busy_i ? ~pg_lane_ctrl_check_i : '1;
-      pg_imm_x_q          <= pg_imm_x_i;
-      pg_imm_y_q          <= pg_imm_y_i;
-      pg_imm_w_q          <= pg_imm_w_i;
+      pg_active_q <= pg_busy_i;
+      pg_imm_x_q  <= pg_busy_i ? pg_imm_x_i : '0;
+      pg_imm_w_q  <= pg_imm_w_i;
       if (pg_busy_i) begin
         lane_p_q         <= pg_lane_p_i;
         lane_p_inv_neg_q <= pg_lane_p_inv_neg_i;
@@ -355,8 +346,6 @@ module ond_seq_pipe
     end
   end
 
-  assign pg_select_mismatch = (pg_active_check_copy_q != pg_active_q)
-      || (pg_active_imm_copy_q != pg_active_q);
   assign lane_p_o         = lane_p_q;
   assign lane_p_inv_neg_o = lane_p_inv_neg_q;
 
@@ -370,15 +359,8 @@ module ond_seq_pipe
       imm_w_o[lane]           = lane_store_q[ReadLatency] ? OperandOne : r2_q;
       imm_w_o[lane].poison    = lane_store_mismatch;
     end
+    imm_x_o[0] = pg_imm_x_q;
     if (pg_active_q) begin
-      lane_ctrl_o[0] = pg_ctrl_q;
-    end
-    if (pg_active_check_copy_q) begin
-      lane_ctrl_check_o[0] = ~pg_ctrl_check_inv_q;
-    end
-    if (pg_active_imm_copy_q) begin
-      imm_x_o[0] = pg_imm_x_q;
-      imm_y_o[0] = pg_imm_y_q;
       imm_w_o[0] = pg_imm_w_q;
     end
   end
@@ -432,7 +414,7 @@ module ond_seq_pipe
   `OND_ASSERT(PipeStoreNeedsCredit, store_issue |-> (credit_q != '0))
   `OND_ASSERT(PipeCreditOverflow,
               (st_credit_i && !credit_reset_i) |-> (credit_q < CreditWidth'(StoreFifoDepth)))
-  `OND_ASSERT(PipeParamLaneIdle, pg_active_q |-> !lane_q[ReadLatency][0].valid)
+  `OND_ASSERT(PipeParamLaneIdle, pg_busy_i |-> !lane_q[ReadLatency-1][0].valid)
   `OND_ASSERT(PipeLoadOnlyInLoadPass, load_fire |-> !issue_i.to_store)
   `OND_ASSERT_KNOWN(PipeIssueKnown, 1'b1, issue_q.valid)
   `OND_ASSERT_KNOWN(PipeStoreValidKnown, 1'b1, st_valid_o)
