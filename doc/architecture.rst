@@ -116,6 +116,10 @@ lane inputs. A mismatch there raises the counter detector, blocks that
 cycle's writes and poisons that cycle's read data. The DMA duplicates its
 address, length, unpack and pack paths in the same way.
 
+The command under preparation is registered as its index steps, from the
+held entry after the current one, and carries its own parity, so the index
+does not fan out through the command select into the tag checks.
+
 A few fields of the check copy steer nothing downstream, so they are compared
 in the sequencer itself and raise the same detector: the ready and busy flags,
 and the two checker tap enables and the domain of the pass register. The
@@ -139,9 +143,11 @@ caught. A set at n = 1024 takes about 3,400 cycles. The set stays invalid
 from the start of PARAM until every check has passed.
 
 Lane 0 takes its control and immediates from the generator one cycle after
-the generator's busy flag. That select is held in three registers, for the
-lane control, its check copy and the immediates, and the copies are compared
-with the first, so that no register drives every operand select of lane 0.
+the generator's busy flag. The control, its check copy and the y operand are
+written into the last lane registers of the issue pipeline in place of the
+sequencer's own, and x is zeroed at its register outside the generator, so
+no select sits between those registers and the lane. Only w keeps a select,
+which feeds the multiplier operand registers.
 
 Ring manager
 ------------
