@@ -59,6 +59,7 @@ module ond_seq_flow
     output logic                           prep_wait_o,
     output logic                           prep_done_o,
     output logic         [            2:0] prep_index_o,
+    output logic                           prep_advance_o,  // prep_index_o steps this cycle
     // command plan
     input  pass_t                          main_pass_i,
     input  pass_t                          verify_pass_i,
@@ -94,6 +95,7 @@ module ond_seq_flow
   `include "ond_assert.svh"
 
   localparam int unsigned ParamWords = 4;
+  localparam int unsigned ChkPtrLimit = 1 << ChkPtrWidth;
 
   typedef enum logic [3:0] {
     JobIdle    = 4'd0,
@@ -134,11 +136,13 @@ module ond_seq_flow
   logic                          commit_wait_q;
 
   logic        [            2:0] prep_index_q;
+  logic                          prep_advance;
   pass_t                         main_pass_q;
   pass_t                         verify_pass_q;
   logic                          has_verify_q;
   logic                          verify_done_q;
   chk_cmd_t    [ MaxChkCmds-1:0] chk_list_q;
+  chk_cmd_t    [ChkPtrLimit-1:0] chk_list_read;  // pointers past the list read zero
   logic        [ChkPtrWidth-1:0] chk_count_q;
   logic        [ChkPtrWidth-1:0] chk_ptr_q;
   logic                          need_drain_q;
@@ -475,19 +479,23 @@ module ond_seq_flow
         xfer_sent_q <= 1'b1;
       end
 
-      if ((prep_state_q != PrepCheck) && (prep_state_d == PrepCheck)
-          && (job_state_q == JobRun)) begin
+      if (prep_advance) begin
         prep_index_q <= prep_index_q + 3'd1;
       end
     end
   end
 
+  assign prep_advance = (prep_state_q != PrepCheck) && (prep_state_d == PrepCheck)
+      && (job_state_q == JobRun);
   assign prep_index_o   = prep_index_q;
+  assign prep_advance_o = prep_advance;
   assign main_pass_o    = main_pass_q;
   assign verify_pass_o  = verify_pass_q;
   assign has_verify_o   = has_verify_q;
   assign verify_done_o  = verify_done_q;
-  assign emit_cmd_o     = chk_list_q[chk_ptr_q];
+  assign chk_list_read[MaxChkCmds-1:0] = chk_list_q;
+  assign chk_list_read[ChkPtrLimit-1:MaxChkCmds] = '0;
+  assign emit_cmd_o     = chk_list_read[chk_ptr_q];
   assign chk_count_o    = chk_count_q;
   assign chk_ptr_o      = chk_ptr_q;
   assign need_drain_o   = need_drain_q;
