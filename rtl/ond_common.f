@@ -1,5 +1,7 @@
 +incdir+common
 pkg/ond_pkg.sv
+common/ond_prefix_add.sv
+common/ond_mod_add.sv
 common/ond_secded_enc.sv
 common/ond_secded_dec.sv
 common/ond_residue.sv

@@ -31,73 +31,13 @@ module ond_bfly_lane
   localparam int unsigned PostStage = MulStart + MulLatency;
   localparam int unsigned OutStage = PostStage + 1;
 
+  // The lane's modular adders keep two guard bits
+  localparam int unsigned SumWidth = CoefWidth + 2;
+
   typedef struct packed {
     logic  carry;
     coef_t value;
   } mod_result_t;
-
-  // Both candidates of a modular add or subtract are formed from the operands
-  // in parallel, so each stays one carry chain deep. The three-operand sums
-  // are written in carry-save form because synthesis otherwise shares x + y or
-  // x - y between the candidates and chains two adders. Every carry network is
-  // written out as a Kogge-Stone tree, since synthesis built ripple chains here
-  // that missed the clock.
-  typedef logic [CoefWidth+1:0] wide_sum_t;
-  localparam int unsigned SumWidth = $bits(wide_sum_t);
-
-  function automatic wide_sum_t fast_add(wide_sum_t lhs, wide_sum_t rhs, logic carry_in);
-    wide_sum_t group_generate;
-    wide_sum_t group_propagate;
-    wide_sum_t next_generate;
-    wide_sum_t next_propagate;
-    group_generate = lhs & rhs;
-    group_propagate = lhs ^ rhs;
-    group_generate[0] = group_generate[0] | (group_propagate[0] & carry_in);
-    for (int unsigned span = 1; span < SumWidth; span = span * 2) begin
-      next_generate  = group_generate;
-      next_propagate = group_propagate;
-      for (int unsigned index = span; index < SumWidth; index++) begin
-        next_generate[index] = group_generate[index]
-            | (group_propagate[index] & group_generate[index-span]);
-        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-      group_generate  = next_generate;
-      group_propagate = next_propagate;
-    end
-    return (lhs ^ rhs) ^ {group_generate[SumWidth-2:0], carry_in};
-  endfunction
-
-  function automatic wide_sum_t add_three(wide_sum_t first, wide_sum_t second, wide_sum_t third);
-    wide_sum_t sum_bits;
-    wide_sum_t carry_bits;
-    sum_bits   = first ^ second ^ third;
-    carry_bits = (first & second) | (first & third) | (second & third);
-    return fast_add(sum_bits, carry_bits << 1, 1'b1);
-  endfunction
-
-  // x + y mod p; carry is set when p was subtracted
-  function automatic mod_result_t add_mod(coef_t lhs, coef_t rhs, coef_t modulus);
-    coef_t       sum;
-    wide_sum_t   reduced;
-    mod_result_t result;
-    sum = coef_t'(fast_add(wide_sum_t'(lhs), wide_sum_t'(rhs), 1'b0));
-    reduced = add_three(wide_sum_t'(lhs), wide_sum_t'(rhs), ~wide_sum_t'(modulus));
-    result.carry = !reduced[CoefWidth+1];
-    result.value = result.carry ? coef_t'(reduced) : sum;
-    return result;
-  endfunction
-
-  // x - y mod p; carry is set when p was added
-  function automatic mod_result_t sub_mod(coef_t lhs, coef_t rhs, coef_t modulus);
-    wide_sum_t   difference;
-    coef_t       wrapped;
-    mod_result_t result;
-    difference = fast_add(wide_sum_t'(lhs), ~wide_sum_t'(rhs), 1'b1);
-    wrapped = coef_t'(add_three(wide_sum_t'(lhs), ~wide_sum_t'(rhs), wide_sum_t'(modulus)));
-    result.carry = difference[CoefWidth];
-    result.value = result.carry ? wrapped : coef_t'(difference);
-    return result;
-  endfunction
 
   // Residues are selected separately, by the control copy
   typedef struct packed {
@@ -195,8 +135,27 @@ module ond_bfly_lane
       || mode_bad;
 
   // PRE-ADDER
-  assign pre_sum = add_mod(x_sel.value, y_sel.value, p_pre_q);
-  assign pre_difference = sub_mod(x_sel.value, y_sel.value, p_pre_q);
+  ond_mod_add #(
+      .Subtract(1'b0),
+      .SumWidth(SumWidth)
+  ) u_pre_sum (
+      .a_i      (x_sel.value),
+      .b_i      (y_sel.value),
+      .p_i      (p_pre_q),
+      .value_o  (pre_sum.value),
+      .wrapped_o(pre_sum.carry)
+  );
+
+  ond_mod_add #(
+      .Subtract(1'b1),
+      .SumWidth(SumWidth)
+  ) u_pre_difference (
+      .a_i      (x_sel.value),
+      .b_i      (y_sel.value),
+      .p_i      (p_pre_q),
+      .value_o  (pre_difference.value),
+      .wrapped_o(pre_difference.carry)
+  );
 
   // CONTROL COPY COMPARE
   assign ctrl_mismatch = (ctrl_i.valid || ctrl_check_i.valid) && (ctrl_i != ctrl_check_i);
@@ -284,8 +243,27 @@ module ond_bfly_lane
   logic        out0_carry_d;
   logic        out1_carry_d;
 
-  assign post_sum = add_mod(x_q[PostStage], product, p_post_q);
-  assign post_difference = sub_mod(x_q[PostStage], product, p_post_q);
+  ond_mod_add #(
+      .Subtract(1'b0),
+      .SumWidth(SumWidth)
+  ) u_post_sum (
+      .a_i      (x_q[PostStage]),
+      .b_i      (product),
+      .p_i      (p_post_q),
+      .value_o  (post_sum.value),
+      .wrapped_o(post_sum.carry)
+  );
+
+  ond_mod_add #(
+      .Subtract(1'b1),
+      .SumWidth(SumWidth)
+  ) u_post_difference (
+      .a_i      (x_q[PostStage]),
+      .b_i      (product),
+      .p_i      (p_post_q),
+      .value_o  (post_difference.value),
+      .wrapped_o(post_difference.carry)
+  );
 
   always_comb begin
     out0_d = '0;

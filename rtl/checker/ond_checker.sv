@@ -334,6 +334,19 @@ module ond_checker
   );
 
   // COMMAND RECORDS
+  coef_t part_sum;
+  logic  unused_part_wrapped;
+
+  ond_mod_add #(
+      .Subtract(1'b0)
+  ) u_part_add (
+      .a_i      (rob_q[part_id].value),
+      .b_i      (part_value),
+      .p_i      (p_q),
+      .value_o  (part_sum),
+      .wrapped_o(unused_part_wrapped)
+  );
+
   always_comb begin
     rob_d = rob_q;
 
@@ -353,8 +366,7 @@ module ond_checker
 
     // weighted sums, one lane group at a time
     if (part_valid) begin
-      rob_d[part_id].value = (rob_q[part_id].got == 2'd0) ? part_value :
-          coef_add_mod(rob_q[part_id].value, part_value, p_q);
+      rob_d[part_id].value = (rob_q[part_id].got == 2'd0) ? part_value : part_sum;
       rob_d[part_id].got = rob_q[part_id].got + 2'd1;
       rob_d[part_id].done = (rob_q[part_id].got + 2'd1) == rob_q[part_id].parts;
     end

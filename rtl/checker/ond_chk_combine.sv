@@ -194,7 +194,20 @@ module ond_chk_combine
   coef_t acc_q;
   coef_t acc_next;
 
-  assign acc_next = coef_add_mod(out_tag.first ? '0 : acc_q, product, p_i);
+  coef_t acc_base;
+  logic  unused_acc_wrapped;
+
+  assign acc_base = out_tag.first ? '0 : acc_q;
+
+  ond_mod_add #(
+      .Subtract(1'b0)
+  ) u_acc_add (
+      .a_i      (acc_base),
+      .b_i      (product),
+      .p_i      (p_i),
+      .value_o  (acc_next),
+      .wrapped_o(unused_acc_wrapped)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -61,8 +61,26 @@ module ond_chk_horner
   // The sum is written straight into its four copies, which costs the add
   // stage only the load of three more flops. The copies have no reset or
   // enable, which leaves synthesis free to size them.
+  coef_t head_term;
+  coef_t coef_term;
+  coef_t head_sum;
+  logic  unused_head_wrapped;
+
+  assign head_term = head_live ? head_value : '0;
+  assign coef_term = pop_i ? coef_i : '0;
+
+  ond_mod_add #(
+      .Subtract(1'b0)
+  ) u_head_add (
+      .a_i      (head_term),
+      .b_i      (coef_term),
+      .p_i      (add_p_q),
+      .value_o  (head_sum),
+      .wrapped_o(unused_head_wrapped)
+  );
+
   always_ff @(posedge clk_i) begin
-    sum_q <= mul_operand(coef_add_mod(head_live ? head_value : '0, pop_i ? coef_i : '0, add_p_q));
+    sum_q    <= mul_operand(head_sum);
     factor_q <= mul_operand(factor_i);
   end
 
@@ -134,7 +152,17 @@ module ond_chk_horner
   coef_t lane_acc_q;
   coef_t lane_acc_next;
 
-  assign lane_acc_next = coef_add_mod(lane_acc_q, product, add_p_q);
+  logic  unused_acc_wrapped;
+
+  ond_mod_add #(
+      .Subtract(1'b0)
+  ) u_acc_add (
+      .a_i      (lane_acc_q),
+      .b_i      (product),
+      .p_i      (add_p_q),
+      .value_o  (lane_acc_next),
+      .wrapped_o(unused_acc_wrapped)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -153,9 +153,37 @@ module ond_chk_shadow
 
   // The result is picked by the decoded operation registers, so that the
   // adders start straight from their operand registers.
-  assign sum_result        = coef_add_mod(alu_a_q, alu_b_q, p_i);
-  assign difference_result = coef_sub_mod(alu_a_q, alu_b_q, p_i);
-  assign mac_result        = coef_add_mod(alu_d_q, product, p_i);
+  logic [2:0] unused_wrapped;
+
+  ond_mod_add #(
+      .Subtract(1'b0)
+  ) u_sum (
+      .a_i      (alu_a_q),
+      .b_i      (alu_b_q),
+      .p_i      (p_i),
+      .value_o  (sum_result),
+      .wrapped_o(unused_wrapped[0])
+  );
+
+  ond_mod_add #(
+      .Subtract(1'b1)
+  ) u_difference (
+      .a_i      (alu_a_q),
+      .b_i      (alu_b_q),
+      .p_i      (p_i),
+      .value_o  (difference_result),
+      .wrapped_o(unused_wrapped[1])
+  );
+
+  ond_mod_add #(
+      .Subtract(1'b0)
+  ) u_mac (
+      .a_i      (alu_d_q),
+      .b_i      (product),
+      .p_i      (p_i),
+      .value_o  (mac_result),
+      .wrapped_o(unused_wrapped[2])
+  );
 
   always_comb begin
     if (alu_op_q == ChkMul || alu_op_q == ChkMac) begin

@@ -135,7 +135,18 @@ module ond_mont_mul
   end
 
   // T = A * B
-  assign t_d = combine(ab_parts_q);
+  pair_t t_parts;
+
+  assign t_parts = combine(ab_parts_q);
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_t_add (
+      .a_i    (t_parts.sum_bits),
+      .b_i    (t_parts.carry_bits),
+      .carry_i(1'b0),
+      .sum_o  (t_d)
+  );
 
   // M = (T mod R) * P_INV_NEG mod R
   assign m_d = coef_t'(m_parts_q.low_low_sum + m_parts_q.low_low_carry
@@ -210,8 +221,9 @@ module ond_mont_mul
 
   // CARRY-SAVE ARITHMETIC
   // The products and the wide sums are written out as rows, 3:2 compressors
-  // and a Kogge-Stone carry network. Synthesis keeps the carry-save products,
-  // whereas its own products ended in ripple carries that missed the clock.
+  // and a Kogge-Stone carry network (ond_prefix_add). Synthesis keeps the
+  // carry-save products, whereas its own ended in ripple carries that missed
+  // the clock.
   function automatic pair_t add_three_rows(wide_t first, wide_t second, wide_t third);
     pair_t result;
     result.sum_bits   = first ^ second ^ third;
@@ -253,27 +265,6 @@ module ond_mont_mul
     );
   endfunction
 
-  function automatic wide_t prefix_add(wide_t lhs, wide_t rhs);
-    wide_t group_generate;
-    wide_t group_propagate;
-    wide_t next_generate;
-    wide_t next_propagate;
-    group_generate  = lhs & rhs;
-    group_propagate = lhs ^ rhs;
-    for (int unsigned span = 1; span < WideWidth; span = span * 2) begin
-      next_generate  = group_generate;
-      next_propagate = group_propagate;
-      for (int unsigned index = span; index < WideWidth; index++) begin
-        next_generate[index]  = group_generate[index]
-            | (group_propagate[index] & group_generate[index-span]);
-        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-      group_generate  = next_generate;
-      group_propagate = next_propagate;
-    end
-    return (lhs ^ rhs) ^ (group_generate << 1);
-  endfunction
-
   function automatic redundant_t split_multiply(copies_t lhs, copies_t rhs);
     pair_t      low_low;
     pair_t      low_high;
@@ -313,10 +304,9 @@ module ond_mont_mul
     return result;
   endfunction
 
-  function automatic wide_t combine(redundant_t parts);
+  function automatic pair_t combine(redundant_t parts);
     pair_t outer;
     pair_t middle;
-    pair_t total;
     outer = add_three_rows(
         {
           parts.sum_bits.high_high, parts.sum_bits.low_low
@@ -331,8 +321,7 @@ module ond_mont_mul
         wide_t'(parts.sum_bits.high_low) << LowWidth,
         wide_t'(parts.carry_bits.high_low) << LowWidth
     );
-    total = add_four_rows(outer.sum_bits, outer.carry_bits, middle.sum_bits, middle.carry_bits);
-    return prefix_add(total.sum_bits, total.carry_bits);
+    return add_four_rows(outer.sum_bits, outer.carry_bits, middle.sum_bits, middle.carry_bits);
   endfunction
 
   function automatic split_t low_piece(high_t value);

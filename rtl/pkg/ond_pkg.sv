@@ -140,61 +140,6 @@ package ond_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // MODULAR ADD AND SUBTRACT
-  // Both candidates are formed in parallel, the three-operand sums in
-  // carry-save form, and every carry network is written out as a Kogge-Stone
-  // tree, because synthesis built ripple chains for these that missed the clock.
-  typedef logic [CoefWidth:0] coef_sum_t;
-
-  function automatic coef_sum_t coef_prefix_add(coef_sum_t lhs, coef_sum_t rhs, logic carry_in);
-    localparam int unsigned SumWidth = $bits(coef_sum_t);
-    coef_sum_t generate_bits;
-    coef_sum_t propagate_bits;
-    coef_sum_t next_generate;
-    coef_sum_t next_propagate;
-    generate_bits = lhs & rhs;
-    propagate_bits = lhs ^ rhs;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int unsigned span = 1; span < SumWidth; span = span * 2) begin
-      next_generate  = generate_bits;
-      next_propagate = propagate_bits;
-      for (int unsigned index = span; index < SumWidth; index++) begin
-        next_generate[index] = generate_bits[index]
-            | (propagate_bits[index] & generate_bits[index-span]);
-        next_propagate[index] = propagate_bits[index] & propagate_bits[index-span];
-      end
-      generate_bits  = next_generate;
-      propagate_bits = next_propagate;
-    end
-    return (lhs ^ rhs) ^ {generate_bits[SumWidth-2:0], carry_in};
-  endfunction
-
-  // first + second + third + 1
-  function automatic coef_sum_t coef_add_three(coef_sum_t first, coef_sum_t second,
-                                               coef_sum_t third);
-    coef_sum_t sum_bits;
-    coef_sum_t carry_bits;
-    sum_bits   = first ^ second ^ third;
-    carry_bits = (first & second) | (first & third) | (second & third);
-    return coef_prefix_add(sum_bits, carry_bits << 1, 1'b1);
-  endfunction
-
-  function automatic coef_t coef_add_mod(coef_t a, coef_t b, coef_t p);
-    coef_t     sum;
-    coef_sum_t reduced;
-    sum = coef_t'(coef_prefix_add(coef_sum_t'(a), coef_sum_t'(b), 1'b0));
-    reduced = coef_add_three(coef_sum_t'(a), coef_sum_t'(b), ~coef_sum_t'(p));
-    return reduced[CoefWidth] ? sum : coef_t'(reduced);
-  endfunction
-
-  function automatic coef_t coef_sub_mod(coef_t a, coef_t b, coef_t p);
-    coef_sum_t difference;
-    coef_t     corrected;
-    difference = coef_prefix_add(coef_sum_t'(a), ~coef_sum_t'(b), 1'b1);
-    corrected  = coef_t'(coef_add_three(coef_sum_t'(a), ~coef_sum_t'(b), coef_sum_t'(p)));
-    return difference[CoefWidth] ? corrected : coef_t'(difference);
-  endfunction
-
   // Every coefficient on an internal path carries its residue mod 127 and a
   // poison bit set by any detector that touched it
   typedef struct packed {

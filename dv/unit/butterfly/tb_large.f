@@ -2,6 +2,8 @@
 ../../../rtl/cfg/large/ond_cfg_pkg.sv
 ../../../rtl/pkg/ond_pkg.sv
 ../../../rtl/common/ond_residue.sv
+../../../rtl/common/ond_prefix_add.sv
+../../../rtl/common/ond_mod_add.sv
 ../../../rtl/common/ond_mont_mul.sv
 ../../../rtl/butterfly/ond_bfly_predict.sv
 ../../../rtl/butterfly/ond_bfly_lane.sv

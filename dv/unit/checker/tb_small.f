@@ -1,6 +1,8 @@
 +incdir+../../../rtl/common
 ../../../rtl/cfg/small/ond_cfg_pkg.sv
 ../../../rtl/pkg/ond_pkg.sv
+../../../rtl/common/ond_prefix_add.sv
+../../../rtl/common/ond_mod_add.sv
 ../../../rtl/common/ond_mont_mul.sv
 ../../../rtl/checker/ond_chk_horner.sv
 ../../../rtl/checker/ond_chk_group.sv
