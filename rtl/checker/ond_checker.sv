@@ -229,6 +229,7 @@ module ond_checker
   rob_id_t [NumStreams-1:0]               capture_id;
   coef_t   [NumStreams-1:0]               capture_value;
   logic                                   tap_poison;
+  logic                                   stream_may_start;
   logic                                   tap_poison_pending;
 
   ond_chk_bind #(
@@ -247,6 +248,7 @@ module ond_checker
       .push_capture_i   (is_capture(cmd_i.op)),
       .push_halves_i    (cmd_i.halves),
       .full_o           (queue_full),
+      .may_start_o      (stream_may_start),
       .tap_rd_i         (tap_rd_i),
       .tap_rd_data0_i   (tap_rd_data0_i),
       .tap_rd_data1_i   (tap_rd_data1_i),
@@ -521,14 +523,21 @@ module ond_checker
   // IDLE
   // Idle also waits for a detection still on its way to abort_o, so that a
   // job is never seen finished and clean one cycle before its abort rises.
+  // An early stream is taken here through a wider bound, a tap that meets
+  // a queued stream before the powers are ready, because the start itself
+  // comes from the stream queues and made too long a path to the sequencer.
   logic check_pending;
+  logic early_stream_bound;
 
-  assign check_pending = tap_poison_pending || ((check_fired || (job_active_i && job_fired[7]))
-                                                && !abort_o);
+  assign early_stream_bound = stream_may_start && !setup_ready;
+  assign check_pending = tap_poison_pending
+      || ((mismatch || tap_poison || early_stream_bound
+           || (job_active_i && (setup_poison || setup_fault_q))) && !abort_o);
   assign idle_o = active_q && (rob_fill_q == '0) && !setup_busy && !shadow_busy && !check_pending;
 
   // ASSERTIONS
   `OND_ASSERT(CheckerPowersReady, (group_in_first != '0) |-> setup_ready)
+  `OND_ASSERT(CheckerEarlyStreamBound, early_stream |-> early_stream_bound)
   `OND_ASSERT(CheckerNoStartWhileBusy, job_start |-> (group_busy == '0) && !combine_busy)
   `OND_ASSERT(CheckerRecordsBounded, rob_fill_q <= (RobIdWidth + 1)'(RobDepth))
   `OND_ASSERT_HANDSHAKE(CheckerEntropyHandshake, entropy_valid_i, entropy_ready_o, entropy_data_i)

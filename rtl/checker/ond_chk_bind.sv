@@ -21,6 +21,7 @@ module ond_chk_bind
     input  logic                                     push_capture_i,
     input  logic      [           1:0]               push_halves_i,
     output logic                                     full_o,
+    output logic                                     may_start_o,        // a tap meets a queued stream
     // taps
     input  chk_tap_t                                 tap_rd_i,
     input  operand_t  [  NumLanes-1:0]               tap_rd_data0_i,
@@ -403,6 +404,8 @@ module ond_chk_bind
   assign group_log_o       = group_in_log;
   assign group_id_o        = group_in_id;
   assign group_layer_low_o = group_in_layer_low;
+  assign may_start_o       = ((tap_on[0] && (queue_fill_q[0] != '0))
+                              || (tap_on[1] && (queue_fill_q[1] != '0)));
   assign poison_o          = poison_line_q[1];
   assign poison_pending_o  = poison_line_q[0];
 
@@ -440,6 +443,7 @@ module ond_chk_bind
   `OND_ASSERT(BindCaptureFound, capture_missing == '0)
   `OND_ASSERT(BindEvalKind, bad_eval_start == '0)
   `OND_ASSERT(BindQueueNoOverflow, !(push_i && full_o))
+  `OND_ASSERT(BindStartBound, (starting != '0) |-> may_start_o)
   `OND_ASSERT_KNOWN(BindTapKnown, 1'b1, {tap_rd_i.kind, tap_wr_i.kind})
 
 endmodule

@@ -101,6 +101,7 @@ module ond_chk_group
   chain_t                    next_chain;
   chain_t                    next_offset;
   logic                      match_q;  // the head's chain is at the ring head
+  logic                      match_next;
 
   // The ring position of the next head is compared a cycle ahead, because
   // pop steers every lane of the group.
@@ -114,6 +115,7 @@ module ond_chk_group
   end
 
   assign next_offset = (pop && head_q.first) ? slot_q : offset_q;
+  assign match_next = chain_t'(next_chain + next_offset) == chain_t'(slot_q + chain_t'(1));
   assign pop = head_valid_q && (head_q.first || match_q);
   assign head_load = !head_valid_q || pop;
   assign array_read = head_load && (fill_q != '0);
@@ -133,7 +135,7 @@ module ond_chk_group
       match_q      <= 1'b0;
     end else begin
       slot_q  <= slot_q + chain_t'(1);
-      match_q <= chain_t'(next_chain + next_offset) == chain_t'(slot_q + chain_t'(1));
+      match_q <= match_next;
       if (flush_i) begin
         write_ptr_q  <= '0;
         read_ptr_q   <= '0;
@@ -158,6 +160,56 @@ module ond_chk_group
         end
         fill_q <= fill_q + (FifoPtrWidth + 1)'(array_write) - (FifoPtrWidth + 1)'(array_read);
       end
+    end
+  end
+
+  // LANE COPIES OF THE HEAD
+  // Each lane takes its pop and step flags from its own copy of the head
+  // control and of the ring match, because one head register cannot drive
+  // the operand select of every lane of the large build in a cycle.
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic final_step;
+    logic last;
+  } head_ctrl_t;
+
+  head_ctrl_t [NumLanes-1:0] head_copy_q;
+  logic       [NumLanes-1:0] match_copy_q;
+  logic       [NumLanes-1:0] lane_pop;
+  head_ctrl_t                head_ctrl_next;
+
+  always_comb begin
+    head_ctrl_next = '{head_valid_q, head_q.first, head_q.final_step, head_q.last};
+    if (array_read) begin
+      head_ctrl_next = '{1'b1, fifo_q[read_ptr_q].first, fifo_q[read_ptr_q].final_step,
+                         fifo_q[read_ptr_q].last};
+    end else if (bypass) begin
+      head_ctrl_next = '{1'b1, in_entry.first, in_entry.final_step, in_entry.last};
+    end else if (head_load) begin
+      head_ctrl_next.valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_copy_q  <= '0;
+      match_copy_q <= '0;
+    end else begin
+      match_copy_q <= {NumLanes{match_next}};
+      if (flush_i) begin
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          head_copy_q[lane].valid <= 1'b0;
+        end
+      end else begin
+        head_copy_q <= {NumLanes{head_ctrl_next}};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      lane_pop[lane] = head_copy_q[lane].valid && (head_copy_q[lane].first || match_copy_q[lane]);
     end
   end
 
@@ -189,9 +241,9 @@ module ond_chk_group
         .flush_i    (flush_i),
         .p_i        (p_i),
         .p_inv_neg_i(p_inv_neg_i),
-        .pop_i      (pop),
-        .final_i    (head_q.final_step),
-        .last_i     (head_q.last),
+        .pop_i      (lane_pop[lane]),
+        .final_i    (head_copy_q[lane].final_step),
+        .last_i     (head_copy_q[lane].last),
         .coef_i     (head_q.data[lane]),
         .factor_i   (factor),
         .sum_valid_o(lane_sum_valid[lane]),
@@ -246,5 +298,8 @@ module ond_chk_group
   `OND_ASSERT(GroupOneStreamDone, (pop && head_q.last) |-> !pending_q || lane_sum_valid[0])
   `OND_ASSERT_HANDSHAKE(GroupSnapHandshake, snap_valid_o, snap_ready_i, {snap_sum_o, snap_id_o})
   `OND_ASSERT_KNOWN(GroupPopKnown, 1'b1, pop)
+  `OND_ASSERT(GroupLanePopCopies, lane_pop == {NumLanes{pop}})
+  `OND_ASSERT(GroupLaneHeadCopies,
+              head_copy_q == {NumLanes{head_valid_q, head_q.first, head_q.final_step, head_q.last}})
 
 endmodule

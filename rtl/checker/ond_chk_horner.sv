@@ -31,16 +31,18 @@ module ond_chk_horner
   } ring_tag_t;
 
   // LANE MODULUS
-  // Each lane keeps its own copies of the group's modulus, one for the
-  // adders and one for the multiplier, because the group copy alone cannot
+  // Each lane keeps its own copies of the group's modulus, one for each
+  // adder and one for the multiplier, because the group copy alone cannot
   // drive every lane of the large build in a cycle. They follow the group
   // copy one cycle later, long before the first coefficient of a job.
   coef_t add_p_q;
+  coef_t acc_add_p_q;
   coef_t mul_p_q;
   coef_t mul_p_inv_neg_q;
 
   always_ff @(posedge clk_i) begin
     add_p_q         <= p_i;
+    acc_add_p_q     <= p_i;
     mul_p_q         <= p_i;
     mul_p_inv_neg_q <= p_inv_neg_i;
   end
@@ -159,7 +161,7 @@ module ond_chk_horner
   ) u_acc_add (
       .a_i      (lane_acc_q),
       .b_i      (product),
-      .p_i      (add_p_q),
+      .p_i      (acc_add_p_q),
       .value_o  (lane_acc_next),
       .wrapped_o(unused_acc_wrapped)
   );

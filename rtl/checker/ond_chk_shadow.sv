@@ -74,6 +74,8 @@ module ond_chk_shadow
   coef_t                         alu_a_q;
   coef_t                         alu_b_q;
   coef_t                         alu_d_q;
+  coef_t                         difference_operand_a_q;  // subtractor's own copies
+  coef_t                         difference_operand_b_q;
   mul_operand_t                  mul_a_q;  // one copy per partial product
   mul_operand_t                  mul_b_q;
   logic                          alu_first_q;
@@ -168,8 +170,8 @@ module ond_chk_shadow
   ond_mod_add #(
       .Subtract(1'b1)
   ) u_difference (
-      .a_i      (alu_a_q),
-      .b_i      (alu_b_q),
+      .a_i      (difference_operand_a_q),
+      .b_i      (difference_operand_b_q),
       .p_i      (p_i),
       .value_o  (difference_result),
       .wrapped_o(unused_wrapped[1])
@@ -223,6 +225,8 @@ module ond_chk_shadow
       alu_b_q     <= '0;
       alu_d_q     <= '0;
       alu_first_q <= 1'b0;
+      difference_operand_a_q <= '0;
+      difference_operand_b_q <= '0;
       mul_line_q  <= '0;
     end else if (flush_i) begin
       alu_busy_q  <= 1'b0;
@@ -244,6 +248,8 @@ module ond_chk_shadow
         alu_a_q    <= shadow_view[a_i];
         alu_b_q    <= shadow_view[b_i];
         alu_d_q    <= shadow_view[dst_i];
+        difference_operand_a_q <= shadow_view[a_i];
+        difference_operand_b_q <= shadow_view[b_i];
       end else if (result_valid_q) begin
         alu_busy_q <= 1'b0;
       end
@@ -326,6 +332,8 @@ module ond_chk_shadow
         ShadowSlotInRange,
         op_valid_i |-> (int'(a_i) < NumSlots) && (int'(b_i) < NumSlots) && (int'(dst_i) < NumSlots))
   end
+  `OND_ASSERT(ShadowDifferenceCopies,
+              {difference_operand_a_q, difference_operand_b_q} == {alu_a_q, alu_b_q})
   `OND_ASSERT(ShadowKnownA, (reads_a && !alu_busy_q) |-> known_view[a_i])
   `OND_ASSERT(ShadowKnownB, (reads_b && !alu_busy_q) |-> known_view[b_i])
   `OND_ASSERT(ShadowKnownAcc, (op_valid_i && op_i == ChkMac && !alu_busy_q) |-> known_view[dst_i])

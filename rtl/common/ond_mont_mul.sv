@@ -161,10 +161,24 @@ module ond_mont_mul
   // halves and a carry of T mod R != 0. The low sum is kept for the check.
   assign u_d = {1'b0, coef_t'(t_q[6] >> Width)} + {1'b0, mp_high_q}
       + (Width + 1)'(mp_carry_q) + (Width + 1)'(t_low_nonzero_q[6]);
-  assign low_sum_d = coef_t'(t_q[6]) + mp_low_q;
+  ond_prefix_add #(
+      .Width(Width)
+  ) u_low_add (
+      .a_i    (coef_t'(t_q[6])),
+      .b_i    (mp_low_q),
+      .carry_i(1'b0),
+      .sum_o  (low_sum_d)
+  );
 
   // FINAL SUBTRACTION
-  assign difference_d = {1'b0, u_q} - {2'b0, p_final_q};
+  ond_prefix_add #(
+      .Width(Width + 2)
+  ) u_final_sub (
+      .a_i    ({1'b0, u_q}),
+      .b_i    (~{2'b0, p_final_q}),
+      .carry_i(1'b1),
+      .sum_o  (difference_d)
+  );
 
   always_ff @(posedge clk_i) begin
     // Stage 1
