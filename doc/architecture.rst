@@ -387,11 +387,16 @@ Recovery gives the result only after the DMA has reported the commit over.
 The result leaves the sequencer from registers, one cycle after the
 decision.
 
-ECC reports that arrive after a job's first error are not counted in its
-record. A read whose request was hit by a fault can return a word of a slot
-or row that the request never named, and its report would otherwise name a
-slot that is not damaged. A real double error in such a slot is found the
-next time the slot is read.
+The scratchpad and the twiddle store stop their ECC reports (the slots or
+sets with a double error and the count of corrected words) from the cycle
+after a job's first error until the next job is accepted. They take the
+recovery's write block for this. A read whose request was hit by a fault can
+return a word of a slot or row that the request never named, and its report
+would otherwise name a slot that is not damaged. The sequencer counts every
+report it receives during a job, so the record's count and ``ECC_COUNT``
+cover the job up to its first error. The double-error detectors are not
+gated, and a real double error in such a slot is found the next time the
+slot is read.
 
 The residue of a loaded coefficient is computed from the DMA's checked word
 and registered beside the value, ahead of the load register, so that a flip

@@ -243,7 +243,7 @@ word   bits    field
 1      31:16   TAG, from the header
 2      7:0     slots invalidated and scrubbed
 2      9:8     parameter sets invalidated
-2      31:16   single ECC errors corrected during the job
+2      31:16   single ECC errors corrected during the job, up to its first error
 3      31:0    clock cycles from the job's start to its end
 =====  ======  ==================================================================
 

@@ -23,7 +23,7 @@ module ond_scratchpad
   input  sp_req_t                    wr1_check_i,
   input  operand_t [   NumLanes-1:0] wr0_data_i,
   input  operand_t [   NumLanes-1:0] wr1_data_i,
-  input  logic                       block_writes_i,
+  input  logic                       block_writes_i,  // from the job's first error, also stops the ECC reports
   // zero every bank of the slots in the mask
   input  logic                       scrub_valid_i,
   input  logic     [            7:0] scrub_slots_i,
@@ -360,19 +360,29 @@ module ond_scratchpad
     end
   end
 
+  logic [  MaxSlots-1:0] ecc_slots_q;
+  logic [CountWidth-1:0] ecc_corrected_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_lane_q       <= '0;
       err_ecc_o       <= 1'b0;
-      err_ecc_slots_o <= '0;
-      ecc_corrected_o <= '0;
+      ecc_slots_q     <= '0;
+      ecc_corrected_q <= '0;
     end else begin
       rd_lane_q       <= rd_lane_d;
       err_ecc_o       <= rd_double;
-      err_ecc_slots_o <= rd_double_slots;
-      ecc_corrected_o <= rd_corrected;
+      ecc_slots_q     <= rd_double_slots;
+      ecc_corrected_q <= rd_corrected;
     end
   end
+
+  // ECC REPORTS
+  // Reports stop once the job has its first error, because a read whose
+  // request was hit can return a word of a slot that the request never named.
+  // The double-error detector itself is never gated.
+  assign err_ecc_slots_o = block_writes_i ? '0 : ecc_slots_q;
+  assign ecc_corrected_o = block_writes_i ? '0 : ecc_corrected_q;
 
   assign rd_x_data_o = rd_lane_q[0];
   assign rd_y_data_o = rd_lane_q[1];

@@ -45,14 +45,11 @@ module ond_seq_result
   detector_e                   detector_q;
   logic      [            2:0] index_q;
 
-  // ECC reports are dropped once the job has taken its error. A read whose
-  // request was hit still returns a word two cycles after its detector fires,
-  // and that word comes from a slot or a row the request never named (in
-  // simulation often one never written), so its report would blame the wrong
-  // slot or set and give the record an undefined count.
+  // The scratchpad and the twiddle store stop reporting from the job's first
+  // error, so every report that arrives during the job is counted.
   logic                        take_reports;
 
-  assign take_reports = active_i && !recovering_i;
+  assign take_reports = active_i;
 
   assign corrected_sum = (CountWidth + 1)'(corrected_q) + (CountWidth + 1)'(sp_corrected_q)
       + (CountWidth + 1)'(tw_corrected_q);

@@ -533,6 +533,7 @@ module ond_top
       .set_invalidate_i   (tw_set_invalidate),
       .const_o            (tw_const),
       .set_valid_o        (tw_set_valid),
+      .stop_reports_i     (sp_block_writes),
       .err_ecc_o          (tw_err_ecc),
       .err_ecc_sets_o     (tw_err_ecc_sets),
       .err_counter_o      (tw_err_counter),

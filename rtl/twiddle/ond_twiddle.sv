@@ -28,6 +28,7 @@ module ond_twiddle
   output param_const_t [    NumSets-1:0] const_o,
   output logic         [    NumSets-1:0] set_valid_o,
   // detectors
+  input  logic                           stop_reports_i,  // from the job's first error
   output logic                           err_ecc_o,
   output logic         [    NumSets-1:0] err_ecc_sets_o,
   output logic                           err_counter_o,
@@ -476,6 +477,7 @@ module ond_twiddle
   logic [NumSets-1:0] set_valid_q;
   logic [NumSets-1:0] const_double_q;
   logic [NumSets-1:0] table_double_sets_q;
+  logic [CountWidth-1:0] ecc_corrected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -486,7 +488,7 @@ module ond_twiddle
       set_valid_q         <= '0;
       err_ecc_o           <= 1'b0;
       err_counter_o       <= 1'b0;
-      ecc_corrected_o     <= '0;
+      ecc_corrected_q     <= '0;
     end else begin
       const_o <= const_d;
       const_single_q <= const_single;
@@ -496,12 +498,17 @@ module ond_twiddle
       err_ecc_o <= table_double;
       err_counter_o       <= port_mismatch || (rd_select_2_q[0].set != rd_select_2_q[1].set)
           || select_mismatch;
-      ecc_corrected_o     <= (corrected_sum > SumWidth'({CountWidth{1'b1}})) ? '1 :
+      ecc_corrected_q     <= (corrected_sum > SumWidth'({CountWidth{1'b1}})) ? '1 :
           CountWidth'(corrected_sum);
     end
   end
 
-  assign err_ecc_sets_o = const_double_q | table_double_sets_q;
+  // ECC REPORTS
+  // Reports stop once the job has its first error, because a read whose
+  // request was hit can return a word of a row that the request never named.
+  // The double-error detector itself is never gated.
+  assign err_ecc_sets_o  = stop_reports_i ? '0 : (const_double_q | table_double_sets_q);
+  assign ecc_corrected_o = stop_reports_i ? '0 : ecc_corrected_q;
   assign set_valid_o    = set_valid_q;
 
   // ASSERTIONS

@@ -138,6 +138,7 @@ module tb_scratchpad;
   int unsigned       exp_corrected  [History];
   int unsigned       mismatch_cycles[      $];
   int unsigned       read_lanes;
+  int unsigned       reports_stopped;  // cycles whose ECC reports were held back
   int unsigned       written_lanes;
   int unsigned       single_reads;
   int unsigned       double_reads;
@@ -496,15 +497,25 @@ module tb_scratchpad;
         end
       end
     end
-    check(err_ecc === exp_double[entry] && err_ecc_slots === exp_slots[entry], $sformatf(
-          "err_ecc %0d slots %b, expected %0d %b",
-          err_ecc,
-          err_ecc_slots,
-          exp_double[entry],
-          exp_slots[entry]
-          ));
-    check(ecc_corrected === (LogNumLanes + 3)'(exp_corrected[entry]), $sformatf(
-          "ecc_corrected %0d, expected %0d", ecc_corrected, exp_corrected[entry]));
+    // reports stop while writes are blocked, the detector does not
+    begin
+      logic [7:0] slots_expected;
+      int unsigned corrected_expected;
+      slots_expected     = block_writes ? '0 : exp_slots[entry];
+      corrected_expected = block_writes ? 0 : exp_corrected[entry];
+      if (block_writes && (exp_slots[entry] != '0 || exp_corrected[entry] != 0)) begin
+        reports_stopped++;
+      end
+      check(err_ecc === exp_double[entry] && err_ecc_slots === slots_expected, $sformatf(
+            "err_ecc %0d slots %b, expected %0d %b",
+            err_ecc,
+            err_ecc_slots,
+            exp_double[entry],
+            slots_expected
+            ));
+      check(ecc_corrected === (LogNumLanes + 3)'(corrected_expected), $sformatf(
+            "ecc_corrected %0d, expected %0d", ecc_corrected, corrected_expected));
+    end
 
     // counter detector: every pulse falls in the window of an injected
     // mismatch and every mismatch gets at least one pulse in its window
@@ -733,6 +744,7 @@ module tb_scratchpad;
     passed = 0;
     failed = 0;
     read_lanes = 0;
+    reports_stopped = 0;
     written_lanes = 0;
     single_reads = 0;
     double_reads = 0;
@@ -807,6 +819,8 @@ module tb_scratchpad;
     $display("check-copy faults on reads %0d (slot select flips %0d), on writes %0d, resets %0d",
              read_faults, slot_flips, write_faults, resets);
     $display("RAM wrapper reads %0d, failed %0d", ram_passed, ram_failed);
+    $display("ECC reports stopped by blocked writes %0d", reports_stopped);
+    check(reports_stopped > 0, "no ECC report met blocked writes");
     passed += ram_passed;
     failed += ram_failed;
     if (failed != 0) begin

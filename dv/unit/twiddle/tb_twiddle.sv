@@ -30,6 +30,7 @@ module tb_twiddle;
   logic         [    NumSets-1:0] set_invalidate;
   param_const_t [    NumSets-1:0] constants;
   logic         [    NumSets-1:0] set_valid;
+  logic                           stop_reports;
   logic                           err_ecc;
   logic         [    NumSets-1:0] err_ecc_sets;
   logic                           err_counter;
@@ -55,6 +56,7 @@ module tb_twiddle;
     .set_invalidate_i   (set_invalidate),
     .const_o            (constants),
     .set_valid_o        (set_valid),
+    .stop_reports_i     (stop_reports),
     .err_ecc_o          (err_ecc),
     .err_ecc_sets_o     (err_ecc_sets),
     .err_counter_o      (err_counter),
@@ -123,6 +125,7 @@ module tb_twiddle;
   int unsigned               lane_reads;
   int unsigned               broadcast_reads;
   int unsigned               checker_reads;
+  int unsigned               reports_stopped;  // cycles whose ECC reports were held back
 
   task automatic clear_inputs();
     rd_req         = '0;
@@ -133,6 +136,7 @@ module tb_twiddle;
     const_wr       = '0;
     set_validate   = '0;
     set_invalidate = '0;
+    stop_reports   = 1'b0;
   endtask
 
   // Record what this cycle's reads must return
@@ -230,12 +234,22 @@ module tb_twiddle;
             && chk_data.poison === 1'b0,
           $sformatf("checker read %h, expected %h", chk_data.value, exp_chk_value[entry]));
     end
+    // reports stop on request, the detector does not
     check(err_ecc === exp_double[entry], $sformatf("err_ecc %0d", err_ecc));
-    check(err_ecc_sets === (exp_sets[entry] | const_double_expected), $sformatf(
-          "err_ecc_sets %b, expected %b", err_ecc_sets, exp_sets[entry] | const_double_expected));
-    if (!const_error_expected) begin
-      check(ecc_corrected === (LogNumLanes + 2)'(exp_corrected[entry]), $sformatf(
-            "ecc_corrected %0d, expected %0d", ecc_corrected, exp_corrected[entry]));
+    begin
+      logic [NumSets-1:0] sets_expected;
+      int unsigned corrected_expected;
+      sets_expected      = stop_reports ? '0 : (exp_sets[entry] | const_double_expected);
+      corrected_expected = stop_reports ? 0 : exp_corrected[entry];
+      if (stop_reports && (exp_sets[entry] != '0 || exp_corrected[entry] != 0)) begin
+        reports_stopped++;
+      end
+      check(err_ecc_sets === sets_expected, $sformatf(
+            "err_ecc_sets %b, expected %b", err_ecc_sets, sets_expected));
+      if (!const_error_expected) begin
+        check(ecc_corrected === (LogNumLanes + 2)'(corrected_expected), $sformatf(
+              "ecc_corrected %0d, expected %0d", ecc_corrected, corrected_expected));
+      end
     end
 
     check(!$isunknown(err_counter), "err_counter unknown");
@@ -414,6 +428,7 @@ module tb_twiddle;
     lane_reads = 0;
     broadcast_reads = 0;
     checker_reads = 0;
+    reports_stopped = 0;
     const_error_expected = 1'b0;
     const_double_expected = '0;
     chk_valid = 1'b0;
@@ -518,6 +533,7 @@ module tb_twiddle;
             mismatch = 1'b1;
           end
         end
+        stop_reports = random_below(16) == 0;
         #1;
         check(chk_ready === !rd_req.valid, "checker port ready only while the lanes are idle");
         commit_cycle(mismatch);
@@ -576,6 +592,8 @@ module tb_twiddle;
     repeat (History) idle_cycle();
     $display("lane reads %0d, broadcast requests %0d, checker reads %0d", lane_reads,
              broadcast_reads, checker_reads);
+    $display("ECC reports stopped %0d", reports_stopped);
+    check(reports_stopped > 0, "no ECC report met a stop");
     if (failed != 0) begin
       $error("twiddle store checks failed");
     end
