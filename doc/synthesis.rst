@@ -110,9 +110,15 @@ clock. The RTL now fixes the form of the critical arithmetic:
   next stage adds the words together with the other partial products. This holds
   for the three multiplying stages of ``ond_mont_mul`` (a·b, the low half of
   T·(−p⁻¹) and m·p), and the latency stays at eight cycles.
-* The 62-bit sum that forms T, and the candidates of the lane's modular adders
-  (x + y, x + y − p, x − y, x − y + p), use Kogge-Stone carry networks written
-  out in the RTL.
+* The 62-bit sum that forms T, the multiplier's low-half sum and final
+  subtraction of p, and the candidates of the lane's modular adders (x + y,
+  x + y − p, x − y, x − y + p) use one Kogge-Stone adder module,
+  ``ond_prefix_add``, with a width parameter. The modular adders are built from
+  it in ``ond_mod_add``, which forms both candidates in parallel and keeps
+  x + y − p and x − y + p in carry-save form ahead of the carry network. The lane
+  keeps two guard bits in these sums and the checker one, which is all that
+  reduced operands need and keeps the checker's sums at five prefix levels in the
+  large build.
 * The residue predictor forms its quotient term (the quotient residue times the
   scale, mod 127) from rotated copies of the quotient's two carry-save words in
   one residue tree, without a residue of m and a 7 x 7 product in a row.
@@ -120,12 +126,31 @@ clock. The RTL now fixes the form of the critical arithmetic:
   end-around carry instead of adding the carry in a second chain.
 
 The checker's modular adders (the Horner add and lane accumulator, the combine
-accumulator, the record part sum and the shadow unit's ADD, SUB and MAC) are built
-the same way: both candidates in parallel, x + y − p in carry-save form, and
-Kogge-Stone carry networks. The shadow unit also registers a one-hot decode of its
+accumulator, the record part sum and the shadow unit's ADD, SUB and MAC) are the
+same ``ond_mod_add``. The shadow unit also registers a one-hot decode of its
 operation at the start and picks its result with it. Synthesis had shared one ripple
 adder between ADD and MAC behind the operation decode, which missed the clock by
-142 ps in the small build.
+142 ps in the small build. The shadow's subtractor reads its own copies of the two
+operand registers, and each Horner lane has a modulus copy for its accumulator
+beside the one for the head add.
+
+Two checker paths are cut, without added latency, by register copies and by a
+wider bound:
+
+* Each Horner lane takes its pop, last-step and last flags from its own copy of
+  the group's head control and ring match (``head_copy_q``, ``match_copy_q``).
+  One head register drove the operand select of all lanes and made the Horner
+  sum miss the clock by up to 102 ps in the large build.
+* The checker's idle output no longer waits on the start of a stream that the
+  stream queues would read. It takes a bound instead, a tap that meets a queued
+  stream while the powers of r are not ready, which comes from registers alone.
+  The bound only differs when a queued stream has no command record, so idle is
+  unchanged in correct operation. The old path ran from the queue head through the
+  sequencer into the DMA staging pointers (+87.6 ps small).
+
+The new copies match the ``copy_q``, ``operand_a_q``, ``operand_b_q`` and
+``add_p_q`` patterns of the synthesis script, so they are not joined back into
+one register.
 
 Two address sums are split at their low bits. The staging range check adds the byte
 count to the low address bits and picks the upper half, incremented alongside, by
