@@ -300,7 +300,10 @@ A detection is charged to the job whose data it touched:
 - idle_o stays low while a detection is still on its way to abort_o (a
   compare that has just retired, or tap poison in its two-cycle pipeline).
   A job is therefore never seen finished and clean one cycle before its abort
-  rises, and the clear at the result leaves nothing pending.
+  rises, and the clear at the result leaves nothing pending. For a stream
+  that starts before the powers of r are ready, idle_o takes a wider bound
+  from registers, a tap meeting any queued stream while the powers are not
+  ready.
 
 entropy_wait_o is high while the oldest command is ChkStart, no entropy word
 is held and the port offers none. The progress watchdog pauses on it.
@@ -310,6 +313,11 @@ its operands from four registers, one per 16x16 partial product, so that no
 register drives the whole first stage. The copies carry no residue. A flip in
 any of them either leaves the product unchanged or changes it by a nonzero
 amount mod p, which can only make a later compare fail.
+
+Each Horner lane reads its pop and step flags from its own copy of the lane
+group's head control. The copies are not compared, because a flip in one
+only puts that lane's chains out of step, which a later compare or the
+progress watchdog finds.
 
 A few rules keep the checker's lanes and streams in step with the passes:
 
