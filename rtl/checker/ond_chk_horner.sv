@@ -62,27 +62,24 @@ module ond_chk_horner
 
   // The sum is written straight into its four copies, which costs the add
   // stage only the load of three more flops. The copies have no reset or
-  // enable, which leaves synthesis free to size them.
-  coef_t head_term;
-  coef_t coef_term;
+  // enable, which leaves synthesis free to size them. A chain that is not
+  // live reaches the head as zero, and the pop picks the sum or the head value
+  // after the adder, so that neither select sits in front of the carry chain.
   coef_t head_sum;
   logic  unused_head_wrapped;
-
-  assign head_term = head_live ? head_value : '0;
-  assign coef_term = pop_i ? coef_i : '0;
 
   ond_mod_add #(
       .Subtract(1'b0)
   ) u_head_add (
-      .a_i      (head_term),
-      .b_i      (coef_term),
+      .a_i      (head_value),
+      .b_i      (coef_i),
       .p_i      (add_p_q),
       .value_o  (head_sum),
       .wrapped_o(unused_head_wrapped)
   );
 
   always_ff @(posedge clk_i) begin
-    sum_q    <= mul_operand(head_sum);
+    sum_q    <= mul_operand(pop_i ? head_sum : head_value);
     factor_q <= mul_operand(factor_i);
   end
 
@@ -143,9 +140,10 @@ module ond_chk_horner
       tail_value_q <= '0;
       tail_live_q  <= '0;
     end else if (flush_i) begin
-      tail_live_q <= '0;
+      tail_value_q <= '0;
+      tail_live_q  <= '0;
     end else begin
-      tail_value_q <= {tail_value_q[TailDepth-2:0], product};
+      tail_value_q <= {tail_value_q[TailDepth-2:0], product_tag.live ? product : '0};
       tail_live_q  <= {tail_live_q[TailDepth-2:0], product_tag.live};
     end
   end
@@ -187,6 +185,7 @@ module ond_chk_horner
 
   // ASSERTIONS
   `OND_ASSERT(HornerProductAligned, (product_tag.live || product_tag.final_step) |-> product_valid)
+  `OND_ASSERT(HornerDeadHeadZero, !head_live |-> head_value == '0)
   `OND_ASSERT(HornerLastIsFinal, product_tag.last |-> product_tag.final_step)
   `OND_ASSERT_KNOWN(HornerSumKnown, sum_valid_o, sum_o)
 
