@@ -140,7 +140,11 @@ wider bound:
 * Each Horner lane takes its pop, last-step and last flags from its own copy of
   the group's head control and ring match (``head_copy_q``, ``match_copy_q``).
   One head register drove the operand select of all lanes and made the Horner
-  sum miss the clock by up to 102 ps in the large build.
+  sum miss the clock by up to 102 ps in the large build. The copies alone were
+  not enough (−122.8 ps in the next large run), so the lane now adds the head
+  value and the coefficient unconditionally and the pop picks the sum or the
+  head value after the adder. A chain that is not live enters the ring as
+  zero, which removes the other select in front of the adder.
 * The checker's idle output no longer waits on the start of a stream that the
   stream queues would read. It takes a bound instead, a tap that meets a queued
   stream while the powers of r are not ready, which comes from registers alone.
