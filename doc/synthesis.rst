@@ -140,8 +140,8 @@ wider bound:
 * Each Horner lane takes its pop, last-step and last flags from its own copy of
   the group's head control and ring match (``head_copy_q``, ``match_copy_q``).
   One head register drove the operand select of all lanes and made the Horner
-  sum miss the clock by up to 102 ps in the large build. The copies alone were
-  not enough (−122.8 ps in the next large run), so the lane now adds the head
+  sum miss the clock by up to 102 ps in ``make synth-large``. The copies alone
+  were not enough (−122.8 ps in the next ``make synth-large``), so the lane now adds the head
   value and the coefficient unconditionally and the pop picks the sum or the
   head value after the adder. A chain that is not live enters the ring as
   zero, which removes the other select in front of the adder.
@@ -150,11 +150,23 @@ wider bound:
   stream while the powers of r are not ready, which comes from registers alone.
   The bound only differs when a queued stream has no command record, so idle is
   unchanged in correct operation. The old path ran from the queue head through the
-  sequencer into the DMA staging pointers (+87.6 ps small).
+  sequencer into the DMA staging pointers (+87.6 ps in ``make synth-small``).
 
 The new copies match the ``copy_q``, ``operand_a_q``, ``operand_b_q`` and
 ``add_p_q`` patterns of the synthesis script, so they are not joined back into
 one register.
+
+In the last ``make synth-small`` and ``make synth-large`` runs of this RTL the
+endpoints of the butterfly, checker, scratchpad and twiddle units have at least
+151 ps in the small build. The large build still has three groups below 150 ps:
+
+* the Horner lane accumulator (``lane_acc_q`` and ``sum_o``, 71 ps), whose
+  modular add loops on its own register and ends in a select that drives every
+  bit,
+* the lane operand stage (``early_q`` and ``mul_b_q``) from the sequencer's lane
+  control register ``lane_q`` (82 ps) and from ``pg_active_q`` (101 ps), which
+  reach the operand selects through the sequencer's output mux without a
+  register.
 
 Two address sums are split at their low bits. The staging range check adds the byte
 count to the low address bits and picks the upper half, incremented alongside, by
