@@ -394,7 +394,10 @@ A detection is charged to the job whose data it touched:
 - idle_o stays low while a detection is still on its way to abort_o (a
   compare that has just retired, or tap poison in its two-cycle pipeline).
   A job is therefore never seen finished and clean one cycle before its abort
-  rises, and the clear at the result leaves nothing pending.
+  rises, and the clear at the result leaves nothing pending. For a stream
+  that starts before the powers of r are ready, idle_o takes a wider bound
+  from registers, a tap meeting any queued stream while the powers are not
+  ready.
 
 entropy_wait_o is high while the oldest command is ChkStart, no entropy word
 is held and the port offers none. The progress watchdog pauses on it.
@@ -404,6 +407,11 @@ its operands from four registers, one per 16x16 partial product, so that no
 register drives the whole first stage. The copies carry no residue. A flip in
 any of them either leaves the product unchanged or changes it by a nonzero
 amount mod p, which can only make a later compare fail.
+
+Each Horner lane reads its pop and step flags from its own copy of the lane
+group's head control. The copies are not compared, because a flip in one
+only puts that lane's chains out of step, which a later compare or the
+progress watchdog finds.
 
 A few rules keep the checker's lanes and streams in step with the passes:
 
@@ -483,11 +491,16 @@ Recovery gives the result only after the DMA has reported the commit over.
 The result leaves the sequencer from registers, one cycle after the
 decision.
 
-ECC reports that arrive after a job's first error are not counted in its
-record. A read whose request was hit by a fault can return a word of a slot
-or row that the request never named, and its report would otherwise name a
-slot that is not damaged. A real double error in such a slot is found the
-next time the slot is read.
+The scratchpad and the twiddle store stop their ECC reports (the slots or
+sets with a double error and the count of corrected words) from the cycle
+after a job's first error until the next job is accepted. They take the
+recovery's write block for this. A read whose request was hit by a fault can
+return a word of a slot or row that the request never named, and its report
+would otherwise name a slot that is not damaged. The sequencer counts every
+report it receives during a job, so the record's count and ``ECC_COUNT``
+cover the job up to its first error. The double-error detectors are not
+gated, and a real double error in such a slot is found the next time the
+slot is read.
 
 The residue of a loaded coefficient is computed from the DMA's checked word
 and registered beside the value, ahead of the load register, so that a flip
