@@ -30,7 +30,9 @@ file                         contents
 ``ond_tb_mem.svh``           sparse memory, allowed regions, error regions,
                              coefficient packing
 ``ond_tb_axi_mem.sv``        AXI4 subordinate over that memory, random stalls,
-                             set read and write latencies, SLVERR and DECERR
+                             set read and write latencies, SLVERR and DECERR,
+                             one READY held low until the engine has waited
+                             a set number of cycles on it
 ``ond_tb_axi_checker.sv``    manager rules of the specification (ID 0,
                              INCR, burst length, 4 KB, outstanding limits)
 ``ond_tb_entropy.sv``        random words on the entropy port, with gaps
@@ -246,6 +248,35 @@ result-changing flips that are reported. The test fails if the figure is below
 99%, on any hang, on a success record for a job in which a detector fired,
 and on a detection charged to another job, and it prints every missed and
 hung flip with its site, bit and cycle.
+
+Protocol checker during flips
+-----------------------------
+
+The manager port protocol checker stays on in the fault campaign and in every
+fault test. A flipped register may not withdraw a VALID or change a payload
+under VALID, because the engine must hold both until the handshake whatever
+it detects. The checker is turned off only for a job whose flip hits one of
+the registers below. Each of them drives a port with no logic in between, so
+the flip itself moves the port under VALID, and the test then judges the job
+by its record and by memory alone.
+
+=========================  ===============================  ====================================
+site                       register                         port moved by the flip
+=========================  ===============================  ====================================
+``dma aw_addr_q``          ``u_dma.u_write.aw_addr_q``      ``m_axi_awaddr``
+``dma aw_len_q``           ``u_dma.u_write.aw_len_q``       ``m_axi_awlen``
+``dma w_data_q``           ``u_dma.u_write.w_data_q``       ``m_axi_wdata``, and ``m_axi_wstrb``
+                                                            low as its check fails
+``dma w_strb_q``           ``u_dma.u_write.w_strb_q``       ``m_axi_wstrb``
+``dma w_check_q``          ``u_dma.u_write.w_check_q``      ``m_axi_wstrb`` low as the check
+                                                            of the W register fails
+=========================  ===============================  ====================================
+
+The copies of these registers drive no port, so a flip of a copy runs with
+the checker on. In fault_aw the checker is off only while AWVALID waits, and
+fault_record_aw keeps it on because its flips land before AWVALID rises. The
+campaign prints how many jobs ran with the checker off and lists every job
+whose flip broke the protocol, and any such job fails the run.
 
 Ring proof
 ----------

@@ -46,6 +46,7 @@ module ond_tb_axi_checker
     name : assert property (@(posedge clk_i) disable iff (!rst_ni || !enable_i) (prop)) \
       else begin \
         ond_tb_report::failed++; \
+        ond_tb_report::protocol_failures++; \
         $display("FAIL: AXI4 manager check %s at %0t", `"name`", $time); \
       end
 
@@ -105,6 +106,7 @@ module ond_tb_axi_checker
                                  !rst_ni |-> !awvalid_i && !wvalid_i && !arvalid_i && !bready_i && !rready_i)
   else begin
     ond_tb_report::failed++;
+    ond_tb_report::protocol_failures++;
     $display("FAIL: AXI4 manager valid or ready high in reset at %0t", $time);
   end
 

@@ -124,7 +124,7 @@ module ond_tb_axi_mem
         endcase
         if (ond_tb_knobs::stalling(ond_tb_knobs::stall_channel)) begin
           if (waiting) ond_tb_knobs::stall_waiting_cycles++;
-          ond_tb_knobs::stall_left--;
+          if (waiting || !ond_tb_knobs::stall_on_wait) ond_tb_knobs::stall_left--;
           if (ond_tb_knobs::stall_left == 0) ond_tb_knobs::stall_done = 1;
         end else if (handshake && ond_tb_knobs::stall_left != 0) begin
           ond_tb_knobs::stall_handshakes++;

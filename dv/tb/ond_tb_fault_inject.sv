@@ -2,6 +2,9 @@
 module ond_tb_fault_inject
   import ond_pkg::*;
   import ond_tb_pkg::u64_t;
+  import ond_tb_pkg::ond_tb_knobs;
+  import ond_tb_pkg::ChannelAw;
+  import ond_tb_pkg::ChannelAr;
   import ond_tb_test_pkg::ond_tb_env;
 (
     input logic clk_i,
@@ -278,6 +281,49 @@ module ond_tb_fault_inject
   `OND_FAULT_SITE(StoreBase + 12, ond_tb_env::SiteDescriptor, u_dma.u_read.desc_open_copy_q,
                   "descriptor open flag copy")
 
+  // JOB HAND-OVER
+  `OND_FAULT_SITE(StoreBase + 13, ond_tb_env::SiteHandover, u_host.u_ring_mgr.job_q,
+                  "hand-over job_q")
+
+  // Field positions of the hand-over register, found from the packed type
+  function automatic void note_field(string name, job_t probe);
+    int unsigned low = $bits(job_t);
+    int unsigned width = 0;
+    for (int unsigned i = 0; i < $bits(job_t); i++) begin
+      if (probe[i]) begin
+        if (low == $bits(job_t)) low = i;
+        width++;
+      end
+    end
+    ond_tb_env::handover_lo[name] = low;
+    ond_tb_env::handover_width[name] = width;
+  endfunction
+
+  initial begin
+    job_t probe;
+    probe = '0;
+    probe.ring = '1;
+    note_field("ring", probe);
+    probe = '0;
+    probe.index = '1;
+    note_field("index", probe);
+    probe = '0;
+    probe.attempt = '1;
+    note_field("attempt", probe);
+    probe = '0;
+    probe.slot_mask = '1;
+    note_field("slot mask", probe);
+    probe = '0;
+    probe.set_mask = '1;
+    note_field("set mask", probe);
+    probe = '0;
+    probe.descriptor.header.tag = '1;
+    note_field("tag", probe);
+    probe = '0;
+    probe.descriptor = '1;
+    note_field("descriptor", probe);
+  end
+
   // DUPLICATED COUNTERS AND STATE
   // Each is flipped in the phase in which it is live.
 `define OND_COUNT_SITE(ID, PATH, NAME, PHASE) \
@@ -339,6 +385,7 @@ module ond_tb_fault_inject
 
   // TRIGGER
   logic prefetch_seen = 1'b0;  // a queued job's descriptor read has been issued
+  logic fetch_seen = 1'b0;  // the watched descriptor's read has been issued
 
   function automatic bit position_written(sp_req_t request, int unsigned position,
                                           output int unsigned lane_hit);
@@ -383,6 +430,17 @@ module ond_tb_fault_inject
       seen = ond_tb_env::store_aw_cycle != 0 && ond_top.m_axi_awvalid_o && !ond_top.m_axi_awready_i;
       ond_tb_env::WhenPrefetch: seen = prefetch_seen;
       ond_tb_env::WhenStagingRead: seen = u_dma.u_stage.read_pending_q;
+      ond_tb_env::WhenAwStalled:
+      seen = ond_tb_knobs::stalling(ChannelAw) && ond_top.m_axi_awvalid_o && !ond_top.m_axi_awready_i;
+      ond_tb_env::WhenArStalled:
+      seen = ond_tb_knobs::stalling(ChannelAr) && ond_top.m_axi_arvalid_o && !ond_top.m_axi_arready_i;
+      ond_tb_env::WhenFetch: seen = fetch_seen;
+      ond_tb_env::WhenHandover: seen = u_seq.job_valid_i && u_seq.job_ready_o;
+      ond_tb_env::WhenAwPending:
+      seen = u_dma.u_write.aw_loaded_q && !ond_top.m_axi_awvalid_o &&
+          u_dma.u_write.aw_addr_q < ond_tb_env::watch_hi &&
+          u_dma.u_write.aw_addr_q + AxiStrbWidth * (u64_t'(u_dma.u_write.aw_len_q) + 1) >
+          ond_tb_env::watch_lo;
       ond_tb_env::WhenWrite: begin
         seen = 1;
         if (position_written(ond_top.sp_wr0, ond_tb_env::fault_position, lane_hit)) begin
@@ -441,6 +499,7 @@ module ond_tb_fault_inject
         reads_open = 0;
         burst_addrs.delete();
         prefetch_seen = 1'b0;
+        fetch_seen = 1'b0;
         writes_open = 0;
         continue;
       end
@@ -472,6 +531,11 @@ module ond_tb_fault_inject
           ond_top.m_axi_araddr_o < ond_tb_env::prefetch_hi) begin
         prefetch_seen = 1'b1;
       end
+      if (ond_top.m_axi_arvalid_o && ond_top.m_axi_arready_i &&
+          ond_top.m_axi_araddr_o >= ond_tb_env::prefetch_lo &&
+          ond_top.m_axi_araddr_o < ond_tb_env::prefetch_hi) begin
+        fetch_seen = 1'b1;
+      end
       // Strobed W beats into the watched store, by attempt
       if (ond_top.m_axi_awvalid_o && ond_top.m_axi_awready_i) begin
         burst_addrs.push_back(ond_top.m_axi_awaddr_o);
@@ -480,9 +544,13 @@ module ond_tb_fault_inject
         if (ond_top.m_axi_wstrb_o != '0 && burst_addrs[0] < ond_tb_env::watch_hi &&
             burst_addrs[0] + AxiStrbWidth * 16 > ond_tb_env::watch_lo) begin
           ond_tb_env::note_store_write();
+          if (ond_tb_env::fault_cycle != 0 && clock > ond_tb_env::fault_cycle + 4) begin
+            ond_tb_env::late_strobes++;
+          end
         end
         if (ond_top.m_axi_wlast_o) void'(burst_addrs.pop_front());
       end
+      ond_tb_env::open_w_bursts = burst_addrs.size();
       if (ond_top.m_axi_awvalid_o && ond_tb_env::store_aw_cycle == 0 &&
           ond_top.m_axi_awaddr_o < ond_tb_env::watch_hi &&
           ond_top.m_axi_awaddr_o + AxiStrbWidth * (u64_t'(ond_top.m_axi_awlen_o) + 1) > ond_tb_env::watch_lo) begin
@@ -503,13 +571,18 @@ module ond_tb_fault_inject
       detector_seen = u_checker.detector_o;
 
       // One flip a request, some cycles after the job starts
-      if (ond_tb_env::fault_armed && ond_tb_env::job_starts.size() != 0 &&
-          clock >= ond_tb_env::job_starts[0] + ond_tb_env::fault_delay) begin
+      // A fetch flip may come before any job has started
+      if (ond_tb_env::fault_armed && (ond_tb_env::fault_when == ond_tb_env::WhenFetch ||
+          ond_tb_env::job_starts.size() != 0 &&
+          clock >= ond_tb_env::job_starts[0] + ond_tb_env::fault_delay)) begin
         int unsigned bit_index;
         int site;
         if (trigger_now(bit_index, site)) begin
-          ond_tb_env::fault_armed = 0;
-          ond_tb_env::fault_cycle = clock;
+          ond_tb_env::fault_flips++;
+          ond_tb_env::fault_armed = ond_tb_env::fault_flips < ond_tb_env::fault_flip_limit;
+          ond_tb_env::fault_hits = 0;
+          fetch_seen = 1'b0;
+          if (ond_tb_env::fault_cycle == 0) ond_tb_env::fault_cycle = clock;
           ond_tb_env::fault_applied_bit = bit_index;
           ond_tb_env::fault_applied_site = site;
           if (site == ond_tb_env::TwiddleStoreSite) begin

@@ -52,7 +52,6 @@ task test_fault_escape();
 
   if (!require_injector()) return;
   dut_assertions_off = 1;
-  vif.dut_checks_en <= 1'b0;
   setup_engine(32'h1);
   load_params(vector);
   mem.pack(operand_addr(0), 32, vector.a);

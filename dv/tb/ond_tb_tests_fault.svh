@@ -11,7 +11,8 @@ typedef enum int unsigned {
   SiteWire,
   SiteStore,  // staging, pack copies, W and AW registers
   SiteCount,  // duplicated counters and state, each with the phase it is live in
-  SiteDescriptor
+  SiteDescriptor,
+  SiteHandover  // the ring manager's hand-over register, flipped by field
 } site_kind_e;
 
 typedef enum int unsigned {
@@ -25,7 +26,12 @@ typedef enum int unsigned {
   WhenAwLoaded,    // AW register loaded toward the watched store, AWVALID still low
   WhenAwHeld,      // AWVALID held without AWREADY in the commit
   WhenPrefetch,    // cycles after a queued job's descriptor read while a job runs
-  WhenStagingRead  // reads of the staging RAM
+  WhenStagingRead,  // reads of the staging RAM
+  WhenAwStalled,    // AWVALID held while the memory stalls AWREADY
+  WhenArStalled,    // ARVALID held while the memory stalls ARREADY
+  WhenFetch,        // cycles after a read of the watched descriptor, with or without a job
+  WhenHandover,     // the cycle in which the sequencer takes a job
+  WhenAwPending     // AW register loaded toward the watched range, AWVALID low
 } fault_when_e;
 
 localparam int TwiddleStoreSite = -2;  // corrupt a twiddle word when the trigger fires
@@ -52,6 +58,7 @@ static int unsigned fault_count = 1;
 static int unsigned fault_hits;
 static int unsigned fault_slot;
 static int unsigned fault_position;
+static int unsigned fault_flip_limit = 1;  // above 1, the trigger rearms after each flip
 
 // Outcome
 static u64_t fault_clock;
@@ -69,6 +76,13 @@ static u64_t detections[$];
 static int unsigned detection_codes[$];
 static int detection_reads[$];  // AXI4 bursts outstanding at each detection
 static int detection_writes[$];
+static int unsigned fault_flips;
+static int unsigned late_strobes;  // strobed W beats into the watched range after the flip
+static int unsigned open_w_bursts;  // accepted AWs still owed W beats
+
+// Bit range of each field of the hand-over register
+static int unsigned handover_lo[string];
+static int unsigned handover_width[string];
 
 // First AW toward the watched store buffer, which starts the job's commit
 static u64_t watch_lo;
@@ -133,6 +147,9 @@ function void clear_fault_log();
   watch_hi = 0;
   fault_hits = 0;
   fault_count = 1;
+  fault_flip_limit = 1;
+  fault_flips = 0;
+  late_strobes = 0;
   fault_cycle = 0;
   fault_applied_site = -1;
   job_starts.delete();
@@ -159,6 +176,10 @@ endfunction
 
 function string fault_text();
   if (fault_cycle == 0) return "no flip applied";
+  if (job_starts.size() == 0) begin
+    return $sformatf("%s bit %0d at cycle %0d, before any job", site_names[fault_applied_site],
+                     fault_applied_bit, fault_cycle);
+  end
   if (fault_applied_site == TwiddleStoreSite) return $sformatf("twiddle word %s", twiddle_where);
   if (fault_mask != 1) begin
     return $sformatf("%s bits %0d up (mask %0h) at cycle %0d of the job",
@@ -167,6 +188,17 @@ function string fault_text();
   end
   return $sformatf("%s bit %0d at cycle %0d of the job", site_names[fault_applied_site],
                    fault_applied_bit, fault_cycle - job_starts[0]);
+endfunction
+
+// Sites whose register drives a manager port output with no logic between,
+// so a flip of theirs moves the port under VALID by itself. The protocol
+// checker is off for a job that flips one of these and on for every other.
+function bit drives_bus(int site);
+  string names[5] = '{"dma aw_addr_q", "dma aw_len_q", "dma w_data_q", "dma w_strb_q",
+                      "dma w_check_q"};
+  if (!site_names.exists(site)) return 0;
+  foreach (names[i]) if (site_names[site] == names[i]) return 1;
+  return 0;
 endfunction
 
 function int site_named(string name);
@@ -364,6 +396,9 @@ task test_fault_campaign();
   int unsigned covered_detections = 0;  // success records over a detection
   int unsigned wrong_charges = 0;
   int unsigned missing_retries = 0;
+  int unsigned protocol_jobs = 0;
+  int unsigned checker_off_jobs = 0;
+  string protocol_list[$];
   string missed_list[$];
   string retry_list[$];
   string hang_list[$];
@@ -378,10 +413,9 @@ task test_fault_campaign();
 
   // Flips break internal invariants on purpose, so the design's own
   // assertions are turned off and only the outcome at the ports is judged.
-  // The bus protocol checker is off too, because a flip of a register that
-  // drives the bus moves its value under VALID.
+  // The bus protocol checker stays on except for a flip of a register that
+  // drives the bus directly (see drives_bus).
   dut_assertions_off = 1;
-  vif.dut_checks_en <= 1'b0;
   void'($value$plusargs("fault_jobs=%d", jobs));
   void'($value$plusargs("fault_first=%d", first_job));
   rng = new(seed_of($sformatf("fault campaign from job %0d", first_job), seed));
@@ -429,6 +463,7 @@ task test_fault_campaign();
     int unsigned wrong;
     int unsigned written;
     int unsigned job_attempts = 1;
+    int unsigned protocol_before = ond_tb_report::protocol_failures;
     bit changed = 0;
     bit broken = 0;
     bit fired;
@@ -450,6 +485,8 @@ task test_fault_campaign();
     flips[group]++;
 
     job = campaign_job(tag++, operand_addr(0), out_addr);
+    vif.dut_checks_en <= !drives_bus(site);
+    if (drives_bus(site)) checker_off_jobs++;
     clear_fault_log();
     arm_fault(site, bit_index, delay);
     place_job(job, ring, expect_q, 0);
@@ -614,6 +651,14 @@ task test_fault_campaign();
       end
     end
 
+    // A protocol failure is already counted by the checker; it is listed here by flip
+    if (ond_tb_report::protocol_failures != protocol_before) begin
+      protocol_jobs++;
+      protocol_list.push_back(what);
+      broken = 1;
+    end
+    vif.dut_checks_en <= 1'b1;
+
     // Classification
     if (record.error == ErrFault && record.detector != 0) begin
       detected[group]++;
@@ -644,6 +689,9 @@ task test_fault_campaign();
   foreach (hang_list[i]) $display("RESULT: hang: %s", hang_list[i]);
   foreach (charge_list[i]) $display("RESULT: charged to the wrong job: %s", charge_list[i]);
   foreach (retry_list[i]) $display("RESULT: no retry: %s", retry_list[i]);
+  foreach (protocol_list[i]) $display("RESULT: manager port protocol failure: %s", protocol_list[i]);
+  $display("RESULT: fault_campaign protocol checker on for %0d jobs, off for %0d that flipped a bus-driving register, %0d jobs with a protocol failure",
+           jobs - checker_off_jobs, checker_off_jobs, protocol_jobs);
   ratio = (total_detected + total_missed + total_hangs == 0) ? 0.0 :
       real'(total_detected) / real'(total_detected + total_missed + total_hangs);
   $display("RESULT: fault_campaign jobs %0d to %0d: %0d detected, %0d missed, %0d no effect, %0d hangs, %0d other errors, %0d retried",
@@ -661,6 +709,8 @@ task test_fault_campaign();
                        "fault campaign: %0d success records over a detection", covered_detections));
   ond_tb_report::check(wrong_charges == 0, $sformatf(
                        "fault campaign: %0d detections charged to the wrong job", wrong_charges));
+  ond_tb_report::check(protocol_jobs == 0, $sformatf(
+                       "fault campaign: %0d jobs broke the manager port protocol", protocol_jobs));
 endtask
 
 // RECOVERY
@@ -1287,6 +1337,7 @@ task test_fault_commit();
 
     void'(job.load(0, operand_addr(0)));
     void'(job.store(0, result_addr(0), 32));
+    vif.dut_checks_en <= !drives_bus(site);
     clear_fault_log();
     arm_fault(site, rng.below(site_widths[site]), 0, WhenCommitBeat, beats / 2);
     place_job(job, 0, expect_q, 0);
@@ -1294,6 +1345,7 @@ task test_fault_commit();
     watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
     lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
     take_fault_record(record, hung);
+    vif.dut_checks_en <= 1'b1;
     what = $sformatf("flip in mid-commit, %s", fault_text());
     if (hung) begin
       ond_tb_report::check(0, {what, ": no completion record (hang)"});
@@ -1352,9 +1404,10 @@ task test_fault_aw();
 
       // Half the ready cycles are withheld so that AWVALID waits. A flip of
       // the held register moves AWADDR or AWLEN under AWVALID, which the
-      // protocol checker would report, so it is off for that case.
+      // protocol checker would report, so it is off for that case. A copy
+      // drives no port, so the checker stays on for it.
       ond_tb_knobs::ready_percent = (phases[m] == WhenAwHeld) ? 50 : 100;
-      vif.dut_checks_en <= (phases[m] != WhenAwHeld);
+      vif.dut_checks_en <= !(phases[m] == WhenAwHeld && drives_bus(site));
       void'(job.load(0, operand_addr(0)));
       void'(job.store(0, result_addr(0) + 3, 32));
       clear_fault_log();

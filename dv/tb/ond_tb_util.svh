@@ -84,6 +84,7 @@ endfunction
 class ond_tb_report;
   static int unsigned passed = 0;
   static int unsigned failed = 0;
+  static int unsigned protocol_failures = 0;  // manager port checks, counted apart as well
   static int unsigned max_messages = 40;
 
   static function void check(bit condition, string what);
@@ -192,6 +193,7 @@ class ond_tb_knobs;
   static int unsigned stall_handshakes = 0;
   static int unsigned stall_left = 0;
   static bit stall_done = 0;
+  static bit stall_on_wait = 0;  // count only the stalled cycles in which the DUT waits
   static int unsigned stall_waiting_cycles = 0;  // stalled cycles with the DUT's side waiting
 
   static function void stall(channel_e channel, int unsigned after, int unsigned cycles);
@@ -200,7 +202,15 @@ class ond_tb_knobs;
     stall_handshakes = 0;
     stall_left = cycles;
     stall_done = 0;
+    stall_on_wait = 0;
     stall_waiting_cycles = 0;
+  endfunction
+
+  // Holds READY low from the handshake count on until the DUT has waited
+  // that many cycles on it
+  static function void stall_waiting(channel_e channel, int unsigned after, int unsigned cycles);
+    stall(channel, after, cycles);
+    stall_on_wait = 1;
   endfunction
 
   static function void stall_clear();
