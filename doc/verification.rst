@@ -181,6 +181,26 @@ fault_escape                flips of the read request fields (slot, positions
                             above log n, log n, reverse) and of the load register
                             at twelve points of a job: never a success record
                             after a detection
+fault_valid_held            a DMA count or its copy flipped while AWREADY, and
+                            then ARREADY, is held low until the engine has
+                            waited 200 cycles: VALID and payload hold to the
+                            handshake, the accepted AW gets AWLEN + 1 beats
+                            with zero strobes, FAULT, then a job right
+fault_fetch_stuck           every fetch of one ring 0 descriptor flipped while
+                            rings 1 and 2 carry work: two fetches, FETCH_FAULT
+                            with index and TAG, IDLE_FAULT_COUNT up by two, a
+                            halt with HALT_ON_ERROR and the next descriptor
+                            without it, the other rings' jobs right
+fault_handover              a flip of every descriptor word and of ring,
+                            index, attempt, slot and set masks and TAG in the
+                            hand-over cycle: a refetch or FAULT, never a job
+                            run as flipped; ring, index, TAG and attempt
+                            flipped while the job runs: FAULT, detector 5,
+                            record to the right ring, index and TAG
+fault_record_aw             the record's AW address flipped before AWVALID:
+                            the record at its address, IDLE_FAULT_COUNT up by
+                            one, no FATAL; flipped again on the retry: FATAL,
+                            FATAL_RECORD0-3, the record address untouched
 ==========================  ====================================================
 
 The fault tests need the injection module and run from ``tb_fault_<build>.f``.

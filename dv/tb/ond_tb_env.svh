@@ -334,6 +334,7 @@ class ond_tb_env;
   `include "ond_tb_tests_fault.svh"
   `include "ond_tb_tests_store.svh"
   `include "ond_tb_tests_escape.svh"
+  `include "ond_tb_tests_release.svh"
 
   // TEST SELECTION
   task run();
@@ -388,6 +389,10 @@ class ond_tb_env;
       "fault_prefetch": test_fault_prefetch();
       "fault_counters": test_fault_counters();
       "fault_escape": test_fault_escape();
+      "fault_valid_held": test_fault_valid_held();
+      "fault_fetch_stuck": test_fault_fetch_stuck();
+      "fault_handover": test_fault_handover();
+      "fault_record_aw": test_fault_record_aw();
       default: give_up($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
