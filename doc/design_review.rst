@@ -253,3 +253,70 @@ were reviewed in the same way before they were built.
        validation fails a job in which a LOAD's range overlaps an earlier
        STORE's range.
      - load_store_overlap (overlapping ranges fail, adjacent ranges pass)
+
+Review of the release code
+--------------------------
+
+A code review of the engine before release found the five faults below in
+the RTL. Each was fixed against the interface document, and each has a
+directed top-level test that runs in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - The DMA finds its two copies of a count in disagreement while AWREADY
+       or ARREADY is held low. AWVALID or ARVALID is withdrawn before the
+       handshake, which breaks the AXI4 protocol and can leave the
+       subordinate with half a transaction.
+     - high
+     - After a count disagreement the DMA issues no new AR or AW, holds every
+       VALID already high with its payload until the handshake, sends
+       exactly AWLEN + 1 beats with zero strobes for every accepted AW, and
+       restarts its counts only after the port has been quiet for 32 cycles.
+     - fault_valid_held
+   * - C2
+     - The protocol checker was off for the whole fault campaign and the
+       fault tests, so a VALID withdrawn or a payload changed after any flip
+       went unseen.
+     - medium
+     - The checker stays on, and is off only for a job whose flip hits a
+       register that drives a manager port output directly (listed in the
+       verification plan).
+     - fault_campaign, fault_commit, fault_aw, fault_escape
+   * - C3
+     - A stuck fault on the descriptor fetch path fails every fetch of one
+       descriptor. The ring manager fetches it again without end, its ring
+       never moves on and software sees no record.
+     - high
+     - A descriptor is fetched at most twice. After the second failure the
+       ring gets a FETCH_FAULT record with the index and TAG as fetched, and
+       halts if HALT_ON_ERROR is set. Each failed fetch counts in
+       IDLE_FAULT_COUNT.
+     - fault_fetch_stuck
+   * - C4
+     - The ring manager's hand-over register carries no parity. A flip of a
+       descriptor word, the ring, the index, the attempt or a mask in the
+       hand-over cycle runs the job as flipped, and a flip of ring, index or
+       TAG while the job runs sends its record to the wrong place.
+     - high
+     - Parity covers the job from the prefetch buffer to the register that
+       the sequencer reads, in every cycle. A mismatch before the start
+       counts as a failed fetch. A mismatch in the record fields while the
+       job runs ends it with FAULT and detector 5, and the record keeps the
+       right ring, index and TAG.
+     - fault_handover
+   * - C5
+     - A flip of the record AW address register sends the completion record
+       to a wrong address, and a single transient flip ends in FATAL.
+     - high
+     - A record whose AW fails its copy compare is formed again from the
+       ring manager's values and sent once more, counting in
+       IDLE_FAULT_COUNT. Only a second failure gives the FATAL outcome.
+     - fault_record_aw
