@@ -379,6 +379,7 @@ task test_fault_handover();
       lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
       continue;
     end
+    $display("CASE: %s: record %s", what, record.describe());
     store_bytes(expect_q.stores[0], wrong, written);
     ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
     ond_tb_report::check(record.error == ErrFault && record.detector == DetectorParity &&
