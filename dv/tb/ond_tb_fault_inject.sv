@@ -386,6 +386,7 @@ module ond_tb_fault_inject
   // TRIGGER
   logic prefetch_seen = 1'b0;  // a queued job's descriptor read has been issued
   logic fetch_seen = 1'b0;  // the watched descriptor's read has been issued
+  logic w_held_at_flip = 1'b0;  // WVALID high without WREADY when the flip was made
 
   function automatic bit position_written(sp_req_t request, int unsigned position,
                                           output int unsigned lane_hit);
@@ -500,6 +501,7 @@ module ond_tb_fault_inject
         burst_addrs.delete();
         prefetch_seen = 1'b0;
         fetch_seen = 1'b0;
+        w_held_at_flip = 1'b0;
         writes_open = 0;
         continue;
       end
@@ -544,12 +546,15 @@ module ond_tb_fault_inject
         if (ond_top.m_axi_wstrb_o != '0 && burst_addrs[0] < ond_tb_env::watch_hi &&
             burst_addrs[0] + AxiStrbWidth * 16 > ond_tb_env::watch_lo) begin
           ond_tb_env::note_store_write();
-          if (ond_tb_env::fault_cycle != 0 && clock > ond_tb_env::fault_cycle + 4) begin
+          // A beat whose WVALID was already high at the flip keeps its strobes
+          if (w_held_at_flip) ond_tb_env::held_beat_strobed = 1;
+          else if (ond_tb_env::fault_cycle != 0 && clock > ond_tb_env::fault_cycle + 4) begin
             ond_tb_env::late_strobes++;
           end
         end
         if (ond_top.m_axi_wlast_o) void'(burst_addrs.pop_front());
       end
+      if (ond_top.m_axi_wvalid_o && ond_top.m_axi_wready_i) w_held_at_flip = 1'b0;
       ond_tb_env::open_w_bursts = burst_addrs.size();
       if (ond_top.m_axi_awvalid_o && ond_tb_env::store_aw_cycle == 0 &&
           ond_top.m_axi_awaddr_o < ond_tb_env::watch_hi &&
@@ -582,7 +587,10 @@ module ond_tb_fault_inject
           ond_tb_env::fault_armed = ond_tb_env::fault_flips < ond_tb_env::fault_flip_limit;
           ond_tb_env::fault_hits = 0;
           fetch_seen = 1'b0;
-          if (ond_tb_env::fault_cycle == 0) ond_tb_env::fault_cycle = clock;
+          if (ond_tb_env::fault_cycle == 0) begin
+            ond_tb_env::fault_cycle = clock;
+            w_held_at_flip = ond_top.m_axi_wvalid_o && !ond_top.m_axi_wready_i;
+          end
           ond_tb_env::fault_applied_bit = bit_index;
           ond_tb_env::fault_applied_site = site;
           if (site == ond_tb_env::TwiddleStoreSite) begin

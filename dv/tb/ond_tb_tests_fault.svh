@@ -78,6 +78,7 @@ static int detection_reads[$];  // AXI4 bursts outstanding at each detection
 static int detection_writes[$];
 static int unsigned fault_flips;
 static int unsigned late_strobes;  // strobed W beats into the watched range after the flip
+static bit held_beat_strobed;  // the beat held at the flip went out with strobes
 static int unsigned open_w_bursts;  // accepted AWs still owed W beats
 
 // Bit range of each field of the hand-over register
@@ -150,6 +151,7 @@ function void clear_fault_log();
   fault_flip_limit = 1;
   fault_flips = 0;
   late_strobes = 0;
+  held_beat_strobed = 0;
   fault_cycle = 0;
   fault_applied_site = -1;
   job_starts.delete();

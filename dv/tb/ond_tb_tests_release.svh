@@ -112,11 +112,16 @@ task test_fault_valid_held();
     ond_tb_report::check(record.error == ErrFault && record.detector != 0 && record.ring == 0 &&
                          record.index == expect_q.record.index && record.tag == job.tag,
                          $sformatf("%s: record %s", what, record.describe()));
+    // Only a W beat already valid at the flip may carry strobes
     store_bytes(expect_q.stores[0], wrong, written);
-    ond_tb_report::check(late_strobes == 0 && written == 0 && wrong == 0, $sformatf(
-                         "%s: %0d strobed beats after the flip, %0d bytes written, %0d wrong", what,
-                         late_strobes, written, wrong));
-    ond_tb_report::check(record.partial == 0, {what, ": PARTIAL set with no strobed beat"});
+    ond_tb_report::check(late_strobes == 0 && wrong == 0, $sformatf(
+                         "%s: %0d strobed beats after the flip, %0d wrong bytes", what,
+                         late_strobes, wrong));
+    ond_tb_report::check(held_beat_strobed || written == 0, $sformatf(
+                         "%s: %0d bytes written", what, written));
+    ond_tb_report::check(record.partial == held_beat_strobed, $sformatf(
+                         "%s: PARTIAL %0d, a strobed beat %s sent", what, record.partial,
+                         held_beat_strobed ? "was" : "was not"));
     ond_tb_report::check(open_w_bursts == 0, $sformatf(
                          "%s: %0d accepted AWs still owed W beats", what, open_w_bursts));
     ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffer"});
