@@ -160,7 +160,8 @@ COVERAGE_TESTS ?= param_and_multiply roundtrip target_multiply target_busy descr
                   store_error_other_ring two_sets cpl_ring_full fetch_error fault_recovery \
                   fault_r7_store fault_r10_twiddle_ecc fault_twiddle_mid_layer fault_campaign \
                   staging_fill store_then_overwrite load_store_overlap commit_wready_stall \
-                  commit_slverr_other_ring watchdog_register
+                  commit_slverr_other_ring watchdog_register fault_valid_held fault_fetch_stuck \
+                  fault_handover fault_record_aw
 
 # fault_r1_resident and fault_r2_select are left out, because Verilator drives
 # a net again at once and so never sees their flips on nets.
