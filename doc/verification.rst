@@ -299,7 +299,8 @@ campaign prints how many jobs ran with the checker off and lists every job
 whose flip broke the protocol, and any such job fails the run.
 
 With the checker on, the campaign of 2,000 jobs ran 53 jobs with it off in
-each build, found no protocol failure in the other 1,947, and kept its figures
+each build, found no protocol failure in the other 1,947, and its figure
+stayed at 100% in both builds, before and after the release fixes were merged
 (``make build/test/small/top_fault_campaign.log`` and the same for large).
 fault_commit, fault_aw, fault_escape, fault_prefetch, fault_counters and the
 other fault tests pass with it on.

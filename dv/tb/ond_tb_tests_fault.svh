@@ -1417,8 +1417,12 @@ task test_fault_aw();
       place_job(job, 0, expect_q, 0);
       prefill(expect_q);
       watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+
+      // The commit's first AW waits 20 cycles, so the held phase is always reached
+      if (phases[m] == WhenAwHeld) ond_tb_knobs::stall_waiting(ChannelAw, 0, 20);
       lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
       take_fault_record(record, hung);
+      ond_tb_knobs::stall_clear();
       ond_tb_knobs::ready_percent = 100;
       vif.dut_checks_en <= 1'b1;
       what = $sformatf("AW flip %s, %s", phase_names[m], fault_text());
