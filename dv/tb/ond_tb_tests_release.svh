@@ -25,13 +25,14 @@ endfunction
 // A success record of a placed job, and its bytes in memory
 function void check_clean(ond_tb_record record, ond_tb_expect expect_q, int unsigned tag,
                           string what);
-  ond_tb_report::check(record.error == ErrOk && record.ring == expect_q.record.ring &&
-                       record.index == expect_q.record.index && record.tag == tag, $sformatf(
-                       "%s: record %s", what, record.describe()));
+  ond_tb_report::check(
+      record.error == ErrOk && record.ring == expect_q.record.ring &&
+                       record.index == expect_q.record.index && record.tag == tag,
+      $sformatf("%s: record %s", what, record.describe()));
   foreach (expect_q.stores[i]) begin
-    ond_tb_report::check(store_mismatches(expect_q.stores[i]) == 0, $sformatf(
-                         "%s: %0d bytes of store %0d wrong", what,
-                         store_mismatches(expect_q.stores[i]), i));
+    ond_tb_report::check(
+        store_mismatches(expect_q.stores[i]) == 0, $sformatf(
+        "%s: %0d bytes of store %0d wrong", what, store_mismatches(expect_q.stores[i]), i));
   end
 endfunction
 
@@ -57,8 +58,12 @@ endtask
 task test_fault_valid_held();
   ond_tb_case vector = first_case(MinLogN);
   int unsigned tag = 16'hD100;
-  string sites[4] = '{"write store_bursts_q", "write store_bursts_copy_q", "read load_bursts_q",
-                      "read load_bursts_copy_q"};
+  string sites[4] = '{
+      "write store_bursts_q",
+      "write store_bursts_copy_q",
+      "read load_bursts_q",
+      "read load_bursts_copy_q"
+  };
   if (!require_injector()) return;
   dut_assertions_off = 1;  // flips break the design's own invariants on purpose
   setup_engine(RingEnable);
@@ -101,27 +106,36 @@ task test_fault_valid_held();
       continue;
     end
     ond_tb_report::check(fault_cycle != 0, {what, ": flip applied while VALID waited"});
-    ond_tb_report::check(ond_tb_knobs::stall_done &&
-                         ond_tb_knobs::stall_waiting_cycles == StallCycles, $sformatf(
-                         "%s: VALID waited %0d of %0d stalled cycles", what,
-                         ond_tb_knobs::stall_waiting_cycles, StallCycles));
+    ond_tb_report::check(
+        ond_tb_knobs::stall_done && ond_tb_knobs::stall_waiting_cycles == StallCycles, $sformatf(
+        "%s: VALID waited %0d of %0d stalled cycles",
+        what,
+        ond_tb_knobs::stall_waiting_cycles,
+        StallCycles
+        ));
     ond_tb_knobs::stall_clear();
     ond_tb_report::check(ond_tb_report::protocol_failures == protocol_before, $sformatf(
-                         "%s: %0d manager port protocol failures", what,
-                         ond_tb_report::protocol_failures - protocol_before));
-    ond_tb_report::check(record.error == ErrFault && record.detector != 0 && record.ring == 0 &&
+                         "%s: %0d manager port protocol failures",
+                         what,
+                         ond_tb_report::protocol_failures - protocol_before
+                         ));
+    ond_tb_report::check(
+        record.error == ErrFault && record.detector != 0 && record.ring == 0 &&
                          record.index == expect_q.record.index && record.tag == job.tag,
-                         $sformatf("%s: record %s", what, record.describe()));
+        $sformatf("%s: record %s", what, record.describe()));
     // Only a W beat already valid at the flip may carry strobes
     store_bytes(expect_q.stores[0], wrong, written);
-    ond_tb_report::check(late_strobes == 0 && wrong == 0, $sformatf(
-                         "%s: %0d strobed beats after the flip, %0d wrong bytes", what,
-                         late_strobes, wrong));
+    ond_tb_report::check(
+        late_strobes == 0 && wrong == 0, $sformatf(
+        "%s: %0d strobed beats after the flip, %0d wrong bytes", what, late_strobes, wrong));
     ond_tb_report::check(held_beat_strobed || written == 0, $sformatf(
                          "%s: %0d bytes written", what, written));
     ond_tb_report::check(record.partial == held_beat_strobed, $sformatf(
-                         "%s: PARTIAL %0d, a strobed beat %s sent", what, record.partial,
-                         held_beat_strobed ? "was" : "was not"));
+                         "%s: PARTIAL %0d, a strobed beat %s sent",
+                         what,
+                         record.partial,
+                         held_beat_strobed ? "was" : "was not"
+                         ));
     ond_tb_report::check(open_w_bursts == 0, $sformatf(
                          "%s: %0d accepted AWs still owed W beats", what, open_w_bursts));
     ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffer"});
@@ -194,16 +208,16 @@ task test_fault_fetch_stuck();
       bit matched = 0;
       take_fault_record(record, hung, 50_000);
       if (hung) begin
-        ond_tb_report::check(0, $sformatf("%s: %0d of %0d records, then none (hang)", what, k,
-                                          expected));
+        ond_tb_report::check(0, $sformatf(
+                             "%s: %0d of %0d records, then none (hang)", what, k, expected));
         break;
       end
       if (record.ring == 0 && record.index == bad_index) begin
         fetch_records++;
         matched = 1;
-        ond_tb_report::check(record.error == ErrFetchFault && record.detector != 0 &&
-                             record.tag == bad.tag, $sformatf(
-                             "%s: record of the failing descriptor %s", what, record.describe()));
+        ond_tb_report::check(
+            record.error == ErrFetchFault && record.detector != 0 && record.tag == bad.tag,
+            $sformatf("%s: record of the failing descriptor %s", what, record.describe()));
       end else if (record.ring == 0 && record.index == next_q.record.index) begin
         matched = 1;
         check_clean(record, next_q, next_job.tag, {what, ": ring 0 next job"});
@@ -212,23 +226,22 @@ task test_fault_fetch_stuck();
         if (!matched && record.ring == others[i].record.ring &&
             record.index == others[i].record.index) begin
           matched = 1;
-          check_clean(record, others[i], other_tags[i], $sformatf("%s: ring %0d job %0d", what,
-                                                                  record.ring, record.index));
+          check_clean(record, others[i], other_tags[i], $sformatf(
+                      "%s: ring %0d job %0d", what, record.ring, record.index));
         end
       end
-      ond_tb_report::check(matched, $sformatf("%s: unexpected record %s", what,
-                                              record.describe()));
+      ond_tb_report::check(matched, $sformatf("%s: unexpected record %s", what, record.describe()));
     end
 
     ond_tb_report::check(fetch_records == 1, $sformatf(
                          "%s: %0d FETCH_FAULT records for the descriptor", what, fetch_records));
-    ond_tb_report::check(fault_flips == 2, $sformatf(
-                         "%s: the descriptor was fetched %0d times, at most twice", what,
-                         fault_flips));
+    ond_tb_report::check(
+        fault_flips == 2, $sformatf(
+        "%s: the descriptor was fetched %0d times, at most twice", what, fault_flips));
     read_idle_faults(idle_after);
-    ond_tb_report::check(idle_after == idle_before + 2, $sformatf(
-                         "%s: IDLE_FAULT_COUNT %0d, was %0d, two failed fetches", what, idle_after,
-                         idle_before));
+    ond_tb_report::check(
+        idle_after == idle_before + 2, $sformatf(
+        "%s: IDLE_FAULT_COUNT %0d, was %0d, two failed fetches", what, idle_after, idle_before));
     for (int ring = 1; ring <= 2; ring++) begin
       check_ring_cons(ring, other_first[ring] + 2, {what, ": other ring"});
     end
@@ -330,9 +343,9 @@ task test_fault_handover();
     read_idle_faults(idle_after);
     store_bytes(expect_q.stores[0], wrong, written);
     ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
-    ond_tb_report::check(record.ring == 1 && record.index == expect_q.record.index &&
-                         record.tag == job.tag, $sformatf("%s: record for the wrong job %s", what,
-                                                          record.describe()));
+    ond_tb_report::check(
+        record.ring == 1 && record.index == expect_q.record.index && record.tag == job.tag,
+        $sformatf("%s: record for the wrong job %s", what, record.describe()));
     ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffer"});
     if (record.error == ErrOk) begin
       $display("CASE: %s: success record %s", what, record.describe());
@@ -340,12 +353,15 @@ task test_fault_handover();
                            $sformatf("%s: run as flipped, record %s", what, record.describe()));
       ond_tb_report::check(idle_after == idle_before + 1, $sformatf(
                            "%s: success record, IDLE_FAULT_COUNT %0d, was %0d (flip not detected)",
-                           what, idle_after, idle_before));
+                           what,
+                           idle_after,
+                           idle_before
+                           ));
     end else begin
       $display("CASE: %s: error record %s", what, record.describe());
-      ond_tb_report::check(record.error == ErrFault && record.detector == DetectorParity, $sformatf(
-                           "%s: record %s, expected FAULT by parity or a refetch", what,
-                           record.describe()));
+      ond_tb_report::check(
+          record.error == ErrFault && record.detector == DetectorParity, $sformatf(
+          "%s: record %s, expected FAULT by parity or a refetch", what, record.describe()));
       ond_tb_report::check(written == 0 && wrong == 0, $sformatf(
                            "%s: %0d bytes written, %0d wrong", what, written, wrong));
       follow_record(record);
@@ -366,8 +382,9 @@ task test_fault_handover();
     bit arrived;
     int unsigned wrong;
     int unsigned written;
-    int unsigned bit_index = handover_lo[running_fields[f]] +
-        rng.below(handover_width[running_fields[f]]);
+    int unsigned bit_index = handover_lo[running_fields[f]] + rng.below(
+        handover_width[running_fields[f]]
+    );
     string what;
 
     clear_fault_log();
@@ -387,10 +404,11 @@ task test_fault_handover();
     $display("CASE: %s: record %s", what, record.describe());
     store_bytes(expect_q.stores[0], wrong, written);
     ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
-    ond_tb_report::check(record.error == ErrFault && record.detector == DetectorParity &&
+    ond_tb_report::check(
+        record.error == ErrFault && record.detector == DetectorParity &&
                          record.ring == 1 && record.index == expect_q.record.index &&
-                         record.tag == job.tag, $sformatf("%s: record %s", what,
-                                                          record.describe()));
+                         record.tag == job.tag,
+        $sformatf("%s: record %s", what, record.describe()));
     ond_tb_report::check(written == 0 && wrong == 0, $sformatf(
                          "%s: %0d bytes written, %0d wrong", what, written, wrong));
     record_within(2000, arrived);
@@ -473,21 +491,21 @@ task test_fault_record_aw();
       ond_tb_report::check(fault_flips == 2, $sformatf(
                            "%s: %0d flips applied before AWVALID, expected 2", what, fault_flips));
       lite_read(reg_addr("OND_IRQ_STATUS"), value);
-      ond_tb_report::check(value[IrqFatal] == 1'b1, $sformatf("%s: IRQ_STATUS.FATAL clear (%h)",
-                                                              what, value));
+      ond_tb_report::check(value[IrqFatal] == 1'b1, $sformatf(
+                           "%s: IRQ_STATUS.FATAL clear (%h)", what, value));
       for (int w = 0; w < 4; w++) lite_read(FatalRecordAddr + 12'(4 * w), words[w]);
       fatal.decode(words[0], words[1], words[2], words[3]);
-      ond_tb_report::check(fatal.error == ErrOk && fatal.ring == 0 &&
+      ond_tb_report::check(
+          fatal.error == ErrOk && fatal.ring == 0 &&
                            fatal.index == expect_q.record.index && fatal.tag == job.tag,
-                           $sformatf("%s: FATAL_RECORD holds %s", what, fatal.describe()));
+          $sformatf("%s: FATAL_RECORD holds %s", what, fatal.describe()));
       for (int unsigned i = 0; i < RecordBytes; i++) begin
         if (mem.read8(record_at + u64_t'(i)) == Prefill) untouched++;
       end
-      ond_tb_report::check(untouched == RecordBytes, $sformatf(
-                           "%s: %0d record bytes changed at the record address", what,
-                           RecordBytes - untouched));
-      ond_tb_report::check(store_mismatches(expect_q.stores[0]) == 0, {
-                           what, ": store of the job"});
+      ond_tb_report::check(
+          untouched == RecordBytes, $sformatf(
+          "%s: %0d record bytes changed at the record address", what, RecordBytes - untouched));
+      ond_tb_report::check(store_mismatches(expect_q.stores[0]) == 0, {what, ": store of the job"});
       read_idle_faults(idle_after);
       ond_tb_report::check(idle_after == idle_before + 2, $sformatf(
                            "%s: IDLE_FAULT_COUNT %0d, was %0d", what, idle_after, idle_before));
@@ -497,8 +515,10 @@ task test_fault_record_aw();
     end
     ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffers"});
     ond_tb_report::check(ond_tb_report::protocol_failures == protocol_before, $sformatf(
-                         "%s: %0d manager port protocol failures", what,
-                         ond_tb_report::protocol_failures - protocol_before));
+                         "%s: %0d manager port protocol failures",
+                         what,
+                         ond_tb_report::protocol_failures - protocol_before
+                         ));
     mem.revoke(placed_owner);
   end
   commit_clean_job(tag, vector);
