@@ -541,6 +541,13 @@ module ond_tb_fault_inject
       // Strobed W beats into the watched store, by attempt
       if (ond_top.m_axi_awvalid_o && ond_top.m_axi_awready_i) begin
         burst_addrs.push_back(ond_top.m_axi_awaddr_o);
+        if (ond_tb_env::fault_cycle != 0 && ond_top.m_axi_awaddr_o < ond_tb_env::watch_hi &&
+            ond_top.m_axi_awaddr_o + AxiStrbWidth * 16 > ond_tb_env::watch_lo) begin
+          ond_tb_env::aws_after_flip++;
+        end
+      end
+      if (ond_tb_env::fault_cycle != 0 && ond_top.m_axi_arvalid_o && ond_top.m_axi_arready_i) begin
+        ond_tb_env::ars_after_flip++;
       end
       if (ond_top.m_axi_wvalid_o && ond_top.m_axi_wready_i && burst_addrs.size() != 0) begin
         if (ond_top.m_axi_wstrb_o != '0 && burst_addrs[0] < ond_tb_env::watch_hi &&

@@ -79,6 +79,8 @@ static int detection_writes[$];
 static int unsigned fault_flips;
 static int unsigned late_strobes;  // strobed W beats into the watched range after the flip
 static bit held_beat_strobed;  // the beat held at the flip went out with strobes
+static int unsigned aws_after_flip;  // AW handshakes into the watched range after the flip
+static int unsigned ars_after_flip;  // AR handshakes of any address after the flip
 static int unsigned open_w_bursts;  // accepted AWs still owed W beats
 
 // Bit range of each field of the hand-over register
@@ -152,6 +154,8 @@ function void clear_fault_log();
   fault_flips = 0;
   late_strobes = 0;
   held_beat_strobed = 0;
+  aws_after_flip = 0;
+  ars_after_flip = 0;
   fault_cycle = 0;
   fault_applied_site = -1;
   job_starts.delete();

@@ -139,6 +139,18 @@ task test_fault_valid_held();
     ond_tb_report::check(open_w_bursts == 0, $sformatf(
                          "%s: %0d accepted AWs still owed W beats", what, open_w_bursts));
     ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffer"});
+
+    // The held transaction is the last one issued until the record
+    if (on_write) begin
+      ond_tb_report::check(
+          aws_after_flip == 1, $sformatf(
+          "%s: %0d AWs to the store after the flip, only the held one allowed", what, aws_after_flip
+          ));
+    end else begin
+      ond_tb_report::check(
+          ars_after_flip == 1, $sformatf(
+          "%s: %0d ARs after the flip, only the held one allowed", what, ars_after_flip));
+    end
     follow_record(record);
     mem.revoke(placed_owner);
     commit_clean_job(tag++, vector);
