@@ -184,8 +184,9 @@ fault_escape                flips of the read request fields (slot, positions
 fault_valid_held            a DMA count or its copy flipped while AWREADY, and
                             then ARREADY, is held low until the engine has
                             waited 200 cycles: VALID and payload hold to the
-                            handshake, the accepted AW gets AWLEN + 1 beats
-                            with zero strobes, FAULT, then a job right
+                            handshake, no other AW or AR follows, the accepted
+                            AW gets AWLEN + 1 beats with zero strobes, FAULT,
+                            then a job right
 fault_fetch_stuck           every fetch of one ring 0 descriptor flipped while
                             rings 1 and 2 carry work: two fetches, FETCH_FAULT
                             with index and TAG, IDLE_FAULT_COUNT up by two, a
