@@ -30,7 +30,9 @@ file                         contents
 ``ond_tb_mem.svh``           sparse memory, allowed regions, error regions,
                              coefficient packing
 ``ond_tb_axi_mem.sv``        AXI4 subordinate over that memory, random stalls,
-                             set read and write latencies, SLVERR and DECERR
+                             set read and write latencies, SLVERR and DECERR,
+                             one READY held low until the engine has waited
+                             a set number of cycles on it
 ``ond_tb_axi_checker.sv``    manager rules of the specification (ID 0,
                              INCR, burst length, 4 KB, outstanding limits)
 ``ond_tb_entropy.sv``        random words on the entropy port, with gaps
@@ -179,6 +181,27 @@ fault_escape                flips of the read request fields (slot, positions
                             above log n, log n, reverse) and of the load register
                             at twelve points of a job: never a success record
                             after a detection
+fault_valid_held            a DMA count or its copy flipped while AWREADY, and
+                            then ARREADY, is held low until the engine has
+                            waited 200 cycles: VALID and payload hold to the
+                            handshake, no other AW or AR follows, the accepted
+                            AW gets AWLEN + 1 beats with zero strobes, FAULT,
+                            then a job right
+fault_fetch_stuck           every fetch of one ring 0 descriptor flipped while
+                            rings 1 and 2 carry work: two fetches, FETCH_FAULT
+                            with index and TAG, IDLE_FAULT_COUNT up by two, a
+                            halt with HALT_ON_ERROR and the next descriptor
+                            without it, the other rings' jobs right
+fault_handover              a flip of every descriptor word and of ring,
+                            index, attempt, slot and set masks and TAG in the
+                            hand-over cycle: a refetch or FAULT, never a job
+                            run as flipped; ring, index, TAG and attempt
+                            flipped while the job runs: FAULT, detector 5,
+                            record to the right ring, index and TAG
+fault_record_aw             the record's AW address flipped before AWVALID:
+                            the record at its address, IDLE_FAULT_COUNT up by
+                            one, no FATAL; flipped again on the retry: FATAL,
+                            FATAL_RECORD0-3, the record address untouched
 ==========================  ====================================================
 
 The fault tests need the injection module and run from ``tb_fault_<build>.f``.
@@ -246,6 +269,42 @@ result-changing flips that are reported. The test fails if the figure is below
 99%, on any hang, on a success record for a job in which a detector fired,
 and on a detection charged to another job, and it prints every missed and
 hung flip with its site, bit and cycle.
+
+Protocol checker during flips
+-----------------------------
+
+The manager port protocol checker stays on in the fault campaign and in every
+fault test. A flipped register may not withdraw a VALID or change a payload
+under VALID, because the engine must hold both until the handshake whatever
+it detects. The checker is turned off only for a job whose flip hits one of
+the registers below. Each of them drives a port with no logic in between, so
+the flip itself moves the port under VALID, and the test then judges the job
+by its record and by memory alone.
+
+=========================  ===============================  ====================================
+site                       register                         port moved by the flip
+=========================  ===============================  ====================================
+``dma aw_addr_q``          ``u_dma.u_write.aw_addr_q``      ``m_axi_awaddr``
+``dma aw_len_q``           ``u_dma.u_write.aw_len_q``       ``m_axi_awlen``
+``dma w_data_q``           ``u_dma.u_write.w_data_q``       ``m_axi_wdata``, and ``m_axi_wstrb``
+                                                            low as its check fails
+``dma w_strb_q``           ``u_dma.u_write.w_strb_q``       ``m_axi_wstrb``
+``dma w_check_q``          ``u_dma.u_write.w_check_q``      ``m_axi_wstrb`` low as the check
+                                                            of the W register fails
+=========================  ===============================  ====================================
+
+The copies of these registers drive no port, so a flip of a copy runs with
+the checker on. In fault_aw the checker is off only while AWVALID waits, and
+fault_record_aw keeps it on because its flips land before AWVALID rises. The
+campaign prints how many jobs ran with the checker off and lists every job
+whose flip broke the protocol, and any such job fails the run.
+
+With the checker on, the campaign of 2,000 jobs ran 53 jobs with it off in
+each build, found no protocol failure in the other 1,947, and its figure
+stayed at 100% in both builds, before and after the release fixes were merged
+(``make build/test/small/top_fault_campaign.log`` and the same for large).
+fault_commit, fault_aw, fault_escape, fault_prefetch, fault_counters and the
+other fault tests pass with it on.
 
 Ring proof
 ----------
