@@ -297,8 +297,11 @@ module ond_ring_mgr
 
   assign rec_push = result_valid_i || fetch_error_done;
   assign rec_push_entry = result_valid_i ? result_entry : fetch_error_entry;
-  assign rec_load = (rec_issue_ptr_q != rec_push_ptr_q) && (!rec_out_valid_q || rec_req_ready_i)
-      && rec_high_ready;
+  // A record is issued only once the one before it is done. The write side
+  // keeps a single open flag for its record, so a second record taken before
+  // the first response would lose one done pulse and stall the consumer index.
+  assign rec_load = (rec_issue_ptr_q != rec_push_ptr_q) && (rec_issue_ptr_q == rec_done_ptr_q)
+      && !rec_out_valid_q && rec_high_ready;
   assign rec_done_entry = rec_buf_q[rec_done_ptr_q[RecPtrWidth-2:0]];
 
   assign fatal_set = rec_done_i && (rec_done_resp_i inside {AxiRespSlvErr, AxiRespDecErr});
@@ -706,6 +709,7 @@ module ond_ring_mgr
   `OND_ASSERT(RecordDoneExpected,
               rec_done_i |-> ((rec_issue_ptr_q - rec_done_ptr_q) > rec_ptr_t'(rec_out_valid_q)))
   `OND_ASSERT(RecordBufferBound, rec_count <= rec_ptr_t'(RecordDepth))
+  `OND_ASSERT(RecordOneOutstanding, (rec_issue_ptr_q - rec_done_ptr_q) <= rec_ptr_t'(1))
   `OND_ASSERT(
       JobEntriesReserved,
       job_valid_o |-> ((cpl_claim_q - cpl_issue_q) > index_t'(rec_ptr_t'(rec_push_ptr_q - rec_issue_ptr_q))))
