@@ -83,7 +83,12 @@ module ond_seq_account
     event_error    = ErrNone;
     event_detector = DetNone;
     event_index    = exec_index_i;
-    if (check_stage_i) begin
+    // A held word that fails its parity in the load stage may have turned
+    // the descriptor decision, so the parity detection takes its place
+    if (check_stage_i && err_parity_i) begin
+      event_error    = ErrFault;
+      event_detector = DetParity;
+    end else if (check_stage_i) begin
       event_error = check_error_i;
       event_index = check_index_i;
     end else if (scan_fail_i) begin

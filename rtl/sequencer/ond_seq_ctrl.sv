@@ -167,7 +167,7 @@ module ond_seq_ctrl
       .job_parity_i   (job_parity_i),
       .load_stage_i   (job_load),
       .check_stage_i  (job_check),
-      .parity_en_i    (job_active && !job_load),
+      .parity_en_i    (job_active),
       .tw_const_i     (tw_const_i),
       .tw_set_valid_i (tw_set_valid_i),
       .count_o        (count_q),

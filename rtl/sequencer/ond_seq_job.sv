@@ -79,6 +79,8 @@ module ond_seq_job
   logic      [            7:0] slot_mask_q;
   logic      [    NumSets-1:0] set_mask_q;
   logic                        header_parity_q;
+  logic                        reserved_bad;
+  logic                        reserved_bad_q;  // reserved words failed at the accept
 
   always_comb begin
     for (int unsigned index = 0; index < MaxCommands; index++) begin
@@ -109,6 +111,29 @@ module ond_seq_job
     header_parity_in = job_parity_i.words[0] ^ job_parity_i.masks
         ^ (^{job_i.descriptor.header.reserved_b, job_i.descriptor.header.reserved_a,
              job_i.descriptor.header.tag});
+  end
+
+  // RESERVED WORDS
+  // The reserved words are not held, so their parity is checked once, on
+  // the hand-over register in the cycle of the accept
+  always_comb begin
+    reserved_bad = 1'b0;
+    for (int unsigned word = 0; word < HeaderWords - 1; word++) begin
+      reserved_bad |= (^job_i.descriptor.header.reserved_w1[32*word+:32])
+          != job_parity_i.words[word+1];
+    end
+    for (int unsigned index = 0; index < MaxCommands; index++) begin
+      reserved_bad |= (^job_i.descriptor.commands[index].reserved_w1)
+          != job_parity_i.words[HeaderWords+CmdWords*index+1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_bad_q <= 1'b0;
+    end else if (accept_i) begin
+      reserved_bad_q <= reserved_bad;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -192,7 +217,7 @@ module ond_seq_job
 
   always_comb begin
     parity_bad = ((^{count_q, set_q, slot_mask_q, set_mask_q}) != header_parity_q)
-        || ((^cmd_selected) != selected_parity_q);
+        || ((^cmd_selected) != selected_parity_q) || reserved_bad_q;
     for (int unsigned index = 0; index < MaxCommands; index++) begin
       parity_bad |= (^cmd_q[index]) != cmd_parity_q[index];
     end
