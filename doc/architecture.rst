@@ -182,12 +182,38 @@ accept. An offer is made only while the sequencer is ready, and an idle
 sequencer stays ready, so the register holds a job that has not started only
 in the cycle of the accept.
 
+The held words are checked from the load stage on, so a flip taken at the
+accept is known in the cycle of the descriptor decision. A parity detection
+there replaces the decision, because a flipped opcode or set mask bit would
+otherwise end the job with DESCRIPTOR or PERMISSION. The reserved words
+(header words 1 to 3 and word 1 of each command) are not held. Their parity
+is checked once, on the hand-over register in the cycle of the accept, and a
+mismatch is kept for the job like a held word that fails.
+
+A retry reads the hand-over register again. Only the record fields have a
+checked second copy there, and the primary is written back from it. The
+descriptor words have one copy, because the prefetch buffer takes the next
+descriptor while the job runs. A flipped descriptor word therefore fails the
+retry as well, so the ring gets two FAULT records with detector 5 and the job
+runs from no flipped word. Keeping a second copy of the 128-byte descriptor,
+or fetching it again for the retry, was not done.
+
 The fields that the record needs while the job runs (ring, index, TAG and
 attempt) are held twice, the second copy inverted, each with its own parity
 bit. The record takes the copy whose parity holds, and a copy that fails is
 written again from the other one. A failed copy raises ``job_fault_o`` for
 one cycle, which the sequencer treats like its own parity error, so the job
 ends with FAULT and detector 5 and its record still goes to the right ring.
+
+Records are written one at a time, and the next one is issued when the
+write response of the one before it has arrived. The DMA keeps one open
+flag for its record, and a second record taken before the first response
+lost a done pulse. That happened when a job's result and a FETCH_FAULT
+record were pushed in consecutive cycles, and the consumer index and
+``CPL_PROD`` then stayed a record behind until the next record was written.
+A record write is short beside a job, and the four entries of the record
+buffer absorb the wait. Only a result that meets a FETCH_FAULT or bus error
+record, or a retried job, pushes two records close together.
 
 The completion claim adds one or two entries at an offer and gives one back
 when a job with a second entry reserved finishes without a retry. The three
