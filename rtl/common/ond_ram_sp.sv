@@ -25,26 +25,30 @@ module ond_ram_sp #(
     localparam int unsigned RowWidth = (NumRows > 1) ? $clog2(NumRows) : 1;
     localparam int unsigned PaddedWidth = NumColumns * MacroWidth;
     localparam int unsigned NumEntries = 1 << RowWidth;  // rows rounded up to a power of two
+    localparam int unsigned SliceWidth = 8;  // read bits per copy of the row select
+    localparam int unsigned NumSlices = (Width + SliceWidth - 1) / SliceWidth;
 
     logic [PaddedWidth-1:0]                  write_word;
     logic [ NumEntries-1:0][PaddedWidth-1:0] read_words;
     logic [   RowWidth-1:0]                  row;
-    logic [   RowWidth-1:0]                  rd_row_q;
+    logic [  NumSlices-1:0][   RowWidth-1:0] rd_row_copy_q;
 
     assign write_word = PaddedWidth'(wdata_i);
 
     // Row of the last read selects the output, as the macros hold their data.
+    // Each slice of the read word has its own copy of the row, so the select
+    // does not fan out to the whole word from one register.
     if (NumRows > 1) begin : gen_rows
       assign row = RowWidth'(addr_i >> MacroAddrWidth);
 
       always_ff @(posedge clk_i) begin
         if (en_i && !we_i) begin
-          rd_row_q <= row;
+          rd_row_copy_q <= {NumSlices{row}};
         end
       end
     end else begin : gen_one_row
-      assign row      = '0;
-      assign rd_row_q = '0;
+      assign row           = '0;
+      assign rd_row_copy_q = '0;
     end
 
     for (genvar row_index = 0; row_index < NumRows; row_index++) begin : gen_row
@@ -64,7 +68,12 @@ module ond_ram_sp #(
       assign read_words[row_index] = '0;
     end
 
-    assign rdata_o = Width'(read_words[rd_row_q]);
+    for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_slice
+      localparam int unsigned Low = slice * SliceWidth;
+      localparam int unsigned Bits = (Width - Low < SliceWidth) ? Width - Low : SliceWidth;
+
+      assign rdata_o[Low+:Bits] = read_words[rd_row_copy_q[slice]][Low+:Bits];
+    end
 
   end else begin : gen_flops
     logic [Width-1:0] memory_q[Depth];
