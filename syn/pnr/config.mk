@@ -34,9 +34,12 @@ endif
 
 # The large DMA needs more than 18,000 hold buffers at the fast corner, and at
 # the default density the rows where they belong fill up before hold is met.
+# Repair to the default margin still ended a few ps short at the fast corner,
+# so this unit is repaired to a wider one.
 ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),ond_dma-large)
-export CORE_UTILIZATION = 25
-export PLACE_DENSITY    = 0.50
+export CORE_UTILIZATION  = 20
+export PLACE_DENSITY     = 0.45
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # Macro channels: the register file has all 210 pins on one 33.6 um edge of
