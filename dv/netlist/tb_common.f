@@ -3,6 +3,7 @@
 +incdir+../../rtl/common
 +define+OND_NETLIST
 ../../rtl/pkg/ond_pkg.sv
+../../rtl/sequencer/ond_seq_pkg.sv
 -F ../../rtl/ond_macros.f
 ../tb/ond_tb_dpi.cpp
 ../tb/ond_tb_regs_pkg.sv
