@@ -421,6 +421,65 @@ $(foreach build,$(BUILDS),$(foreach kind,$(FLIP_KINDS),\
 flips: $(FLIP_TARGETS)
 
 
+# SAMPLER LEAKAGE
+# Fixed-versus-random t-test of the sampler (target S2). Probes come from the
+# synthesized netlist, values from a Verilator model of the RTL that exposes
+# every register. sampler-leak is the short run of continuous integration;
+# sampler-leak-full runs more traces and every configuration below.
+LEAK_DIR      := $(BUILD_DIR)/sampler/leak
+LEAK_SDC      := syn/ond_top.sdc
+LEAK_SOURCES   = $(addprefix rtl/,$(filter-out +incdir+%,$(shell cat rtl/ond_sampler.f)))
+LEAK_LIBERTY   = $(addprefix $(ASAP7_PLATFORM)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+                   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+                   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# The registers unit holds public configuration and counters only
+LEAK_SKIP     := u_regs/
+LEAK_FLAGS    := --cc --exe --build -O2 --public-flat-rw --assert -Wno-fatal -Wno-lint -Wno-style \
+                 -CFLAGS "-O2 -std=c++17" -j 2
+
+# name:traces:window:eta:q:seed
+LEAK_SHORT    := short:6000:40:3:3329:leak-short
+LEAK_FULL     := eta3-q3329:60000:64:3:3329:leak-full-kyber \
+                 eta2-q3329:60000:64:2:3329:leak-full-eta-two \
+                 eta3-q17:60000:64:3:17:leak-full-small-q \
+                 eta2-q2147483647:60000:64:2:2147483647:leak-full-wide-q
+
+.PHONY: sampler-leak sampler-leak-full
+
+$(LEAK_DIR)/synth/ond_smp_top.v: $(LEAK_SOURCES) $(LEAK_SDC)
+	@mkdir -p $(LEAK_DIR)/synth
+	$(SYNTH) $(SYNTH_SCRIPT) ond_smp_top rtl/ond_sampler.f $(LEAK_SDC) $(LEAK_DIR)/synth \
+	  $(ASAP7_PLATFORM) > $(LEAK_DIR)/synth/synth.log 2>&1 \
+	  || { tail -20 $(LEAK_DIR)/synth/synth.log; exit 1; }
+
+$(LEAK_DIR)/probes.txt: $(LEAK_DIR)/synth/ond_smp_top.v dv/sampler/leak/probes.py
+	$(PYTHON) dv/sampler/leak/probes.py $< $(LEAK_DIR)/synth/registers.tsv $@ \
+	  --liberty $(LEAK_LIBERTY) --skip $(LEAK_SKIP)
+
+$(LEAK_DIR)/obj/leak: $(LEAK_SOURCES) dv/sampler/leak/leak_main.cpp
+	@mkdir -p $(LEAK_DIR)
+	verilator $(LEAK_FLAGS) -F rtl/ond_sampler.f dv/sampler/leak/leak_main.cpp \
+	  --top-module ond_smp_top -Mdir $(LEAK_DIR)/obj -o leak > $(LEAK_DIR)/build.log 2>&1 \
+	  || { tail -20 $(LEAK_DIR)/build.log; exit 1; }
+
+leak_field = $(word $(2),$(subst :, ,$(1)))
+
+define leak_rule
+$(LEAK_DIR)/$(call leak_field,$(1),1).txt: $(LEAK_DIR)/obj/leak $(LEAK_DIR)/probes.txt FORCE
+	@echo "run leakage $(call leak_field,$(1),1)"
+	@$(LEAK_DIR)/obj/leak +probes=$(LEAK_DIR)/probes.txt +report=$$@ \
+	  +traces=$(call leak_field,$(1),2) +window=$(call leak_field,$(1),3) \
+	  +eta=$(call leak_field,$(1),4) +q=$(call leak_field,$(1),5) +seed=$(call leak_field,$(1),6) \
+	  > $(LEAK_DIR)/$(call leak_field,$(1),1).log 2>&1; \
+	  status=$$$$?; cat $(LEAK_DIR)/$(call leak_field,$(1),1).log; exit $$$$status
+endef
+
+$(foreach run,$(LEAK_SHORT) $(LEAK_FULL),$(eval $(call leak_rule,$(run))))
+
+sampler-leak: $(LEAK_DIR)/$(call leak_field,$(LEAK_SHORT),1).txt
+
+sampler-leak-full: $(foreach run,$(LEAK_FULL),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
+
 clean:
 	rm -rf $(BUILD_DIR)
 
