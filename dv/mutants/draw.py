@@ -33,6 +33,18 @@ UNITS = {
     "checker": (["rtl/checker/*.sv"], "unit_tb_checker"),
 }
 
+# The sampler's units, drawn apart from the engine's (--block sampler)
+SAMPLER_UNITS = {
+    "smp_regs": (["rtl/sampler/ond_smp_regs.sv"], "sampler_top"),
+    "smp_prng": (["rtl/sampler/ond_smp_prng.sv", "rtl/sampler/ond_smp_trivium.sv"], "sampler_top"),
+    "smp_uniform": (["rtl/sampler/ond_smp_uniform.sv"], "sampler_top"),
+    "smp_unpack": (["rtl/sampler/ond_smp_unpack.sv"], "sampler_top"),
+    "smp_popcount": (["rtl/sampler/ond_smp_popcount.sv", "rtl/sampler/ond_smp_and.sv"], "sampler_top"),
+    "smp_b2a": (["rtl/sampler/ond_smp_b2a.sv"], "sampler_top"),
+    "smp_top": (["rtl/sampler/ond_smp_top.sv"], "sampler_top"),
+}
+BLOCKS = {"engine": UNITS, "sampler": SAMPLER_UNITS}
+
 # Fixed operator list, tried in this order of preference after a shuffle
 OPERATORS = [
     ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
@@ -54,9 +66,9 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typed
                   r"|function|endfunction|assert|cover|\$)")
 
 
-def candidates():
+def candidates(units):
     rows = []
-    for unit, (globs, test) in UNITS.items():
+    for unit, (globs, test) in units.items():
         for pattern in globs:
             for path in sorted(ROOT.glob(pattern)):
                 text = path.read_text().splitlines()
@@ -96,6 +108,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed-name", default="first-draw")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
     args = parser.parse_args()
 
     existing = []
@@ -105,7 +118,7 @@ def main():
             existing = list(csv.DictReader(lines, delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in existing}
 
-    pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
+    pool = [row for row in candidates(BLOCKS[args.block]) if (row[1], str(row[2])) not in taken]
     keyed = {f"{row[1]}:{row[2]}": row for row in pool}
     drawn = []
     for kind in ("control", "data"):

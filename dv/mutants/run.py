@@ -6,6 +6,7 @@ assertion or the testbench's cycle watchdog. A build error or a wall-clock
 time-out is not a kill.
 """
 
+import argparse
 import concurrent.futures
 import csv
 import os
@@ -21,6 +22,14 @@ WORK = ROOT / "build" / "mutants"
 BUILD = "large"
 TIME_LIMIT = 600
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+
+# Tests that are make targets of their own, with the lines that tell a failed
+# check from a passed one; anything else is a build error
+TARGETS = {
+    "sampler-leak": (re.compile(r"^RESULT: leakage found", re.M), re.compile(r"^RESULT: no leakage found", re.M)),
+    "sampler-formal": (re.compile(r"DONE \(FAIL", re.M), None),
+}
+LARGEST = re.compile(r"^(.*?): \d+ tests, largest \|t\| (\S+) .*?; largest in both halves (\S+)", re.M)
 
 
 def listed(name):
@@ -41,7 +50,7 @@ def run(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for item in ("rtl", "dv", "sw", "formal", "tools", "Makefile"):
+    for item in ("rtl", "dv", "sw", "formal", "syn", "tools", "Makefile"):
         source = ROOT / item
         if source.is_dir():
             shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
@@ -61,6 +70,9 @@ def run(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
+    if row["test"] in TARGETS:
+        return run_target(copy, row["test"])
+
     kind, _, name = row["test"].partition("_")
     log = f"build/test/{BUILD}/{kind}_{name}.log"
     try:
@@ -79,23 +91,44 @@ def run(row):
     return "build error"
 
 
+def run_target(copy, target):
+    try:
+        result = subprocess.run(["make", "-C", str(copy), target], capture_output=True, text=True,
+                                timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    text = result.stdout + result.stderr
+    failed, passed = TARGETS[target]
+    if failed.search(text):
+        figures = "; ".join(f"{part} |t| {whole}, both halves {both}" for part, whole, both in LARGEST.findall(text))
+        return "killed" + (f" ({figures})" if figures else "")
+    if result.returncode == 0 and (passed is None or passed.search(text)):
+        return "survived"
+    return "build error"
+
+
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--only", nargs="*", default=[], help="run only these ids or units")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
     enabled = listed("enabled.txt")
     waived = listed("waived.txt")
     known = listed("known.txt")
     with (HERE / "table.tsv").open() as handle:
         lines = [line for line in handle if not line.startswith("#")]
         rows = [row for row in csv.DictReader(lines, delimiter="\t") if row["unit"] in enabled]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only or row["unit"] in args.only]
     survivors = 0
-    workers = max(1, (os.cpu_count() or 2) // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run, rows))
     for row, verdict in zip(rows, verdicts):
         if verdict == "survived" and row["id"] in waived:
             verdict = "survived, waived: " + waived[row["id"]]
         elif verdict == "survived" and row["id"] in known:
             verdict = "survived, a listed known issue: " + known[row["id"]]
-        elif verdict in ("survived", "time-out", "build error", "line gone"):
+        elif not verdict.startswith("killed"):
             survivors += 1
         print(f"{row['id']} {row['unit']:10s} {row['test']:24s} {verdict}", flush=True)
     print(f"{len(rows) - survivors} passed, {survivors} failed")
