@@ -59,15 +59,22 @@ def run(row):
 
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    # A line that moved since the draw is found again by its text nearby
-    index = int(row["line"]) - 1
-    nearby = [i for i in range(max(0, index - 40), min(len(lines), index + 41))
-              if lines[i].strip() == row["old"]]
-    if not nearby:
-        return "line gone"
-    index = min(nearby, key=lambda i: abs(i - (int(row["line"]) - 1)))
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
+    # A line that moved since the draw is found again by its text nearby. A
+    # row that changes several lines lists them split by a literal \n, each
+    # found on its own.
+    olds = row["old"].split(" \\n ")
+    news = row["new"].split(" \\n ")
+    if len(olds) != len(news):
+        return "unreadable row"
+    for old, new in zip(olds, news):
+        index = int(row["line"]) - 1
+        nearby = [i for i in range(max(0, index - 40), min(len(lines), index + 41))
+                  if lines[i].strip() == old]
+        if not nearby:
+            return "line gone"
+        index = min(nearby, key=lambda i: abs(i - (int(row["line"]) - 1)))
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
 
     if row["test"] in TARGETS:
