@@ -432,8 +432,10 @@ LEAK_SOURCES   = $(addprefix rtl/,$(filter-out +incdir+%,$(shell cat rtl/ond_sam
 LEAK_LIBERTY   = $(addprefix $(ASAP7_PLATFORM)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
                    INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
                    SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
-# The registers unit holds public configuration and counters only
-LEAK_SKIP     := u_regs/
+# These units hold public configuration and counters, or randomness that
+# never meets the data, so their cells get no probe of their own. Their
+# registers are still tested bit by bit, and as members of other probes.
+LEAK_SKIP     := u_regs/ u_prng/ u_uniform/
 LEAK_FLAGS    := --cc --exe --build -O2 --public-flat-rw --assert -Wno-fatal -Wno-lint -Wno-style \
                  -CFLAGS "-O2 -std=c++17" -j 2
 

@@ -26,7 +26,7 @@ struct Settings {
   int log_n = 8;
   uint32_t modulus = 3329;
   int tuple_max = 8;
-  int calibration = 64;
+  int calibration = 128;
   double threshold = 4.5;
   long max_cycles_per_poly = 4000;
   std::string seed = "leak-short";
@@ -129,6 +129,7 @@ class Observer {
   // A probe member named as in the register record: name[bit] or name[entry][bit]
   int slot_of(const std::string &member) const {
     std::string base = member;
+    std::replace(base.begin(), base.end(), '.', '/');
     std::vector<int> indices;
     while (!base.empty() && base.back() == ']') {
       const size_t open = base.rfind('[');
@@ -436,7 +437,7 @@ int main(int argc, char **argv) {
   settings.log_n = std::atoi(plusarg(argc, argv, "log_n", "8").c_str());
   settings.modulus = uint32_t(std::atol(plusarg(argc, argv, "q", "3329").c_str()));
   settings.tuple_max = std::atoi(plusarg(argc, argv, "tuple_max", "8").c_str());
-  settings.calibration = std::atoi(plusarg(argc, argv, "calibration", "64").c_str());
+  settings.calibration = std::atoi(plusarg(argc, argv, "calibration", "128").c_str());
   settings.seed = plusarg(argc, argv, "seed", settings.seed);
   settings.probes = plusarg(argc, argv, "probes", "");
   settings.report = plusarg(argc, argv, "report", settings.report);
@@ -471,7 +472,9 @@ int main(int argc, char **argv) {
   // STIMULUS AND CHECKS
   struct Expected {
     std::vector<uint32_t> coefficients;
+    uint64_t start;
   };
+  uint64_t latency_low = ~uint64_t(0), latency_high = 0;
   std::vector<Expected> expected_queue;
   size_t expected_head = 0;
   int expected_index = 0;
@@ -498,6 +501,10 @@ int main(int argc, char **argv) {
   long tuple_cells = 0;
   Accumulator groups[NumGroups];
   long constant_breaks = 0;
+  std::vector<uint8_t> probe_member(slots, 0), changed_later(slots, 0);
+  for (const auto &probe : probes) {
+    for (int slot : probe.all_members) probe_member[slot] = 1;
+  }
 
   auto lay_out = [&]() {
     for (int slot = 0; slot < slots; ++slot) {
@@ -567,7 +574,10 @@ int main(int argc, char **argv) {
       for (int slot = 0; slot < slots; ++slot) {
         if (varying_index[slot] < 0) {
           ones[slot] += values[slot];
-          if (values[slot] != first_value[slot]) ++constant_breaks;
+          if (probe_member[slot] && values[slot] != first_value[slot] && !changed_later[slot]) {
+            changed_later[slot] = 1;
+            ++constant_breaks;
+          }
         }
       }
       const uint16_t *changed = &trace.distance[size_t(row) * registers];
@@ -620,6 +630,11 @@ int main(int argc, char **argv) {
     if (output) {
       if (expected_head >= expected_queue.size()) fail("output beat with no polynomial started");
       const auto &coefficients = expected_queue[expected_head].coefficients;
+      if (expected_index == 0) {
+        const uint64_t latency = bench.cycle() - expected_queue[expected_head].start;
+        latency_low = std::min(latency_low, latency);
+        latency_high = std::max(latency_high, latency);
+      }
       const uint32_t want = coefficients[expected_index];
       const bool in_range = share0 < settings.modulus && share1 < settings.modulus;
       const uint32_t got = uint32_t((uint64_t(share0) + share1) % settings.modulus);
@@ -640,7 +655,7 @@ int main(int argc, char **argv) {
 
     if (taken) {
       if (beat == 0) {
-        expected_queue.push_back({reference(stream, settings.eta, n, settings.modulus)});
+        expected_queue.push_back({reference(stream, settings.eta, n, settings.modulus), bench.cycle()});
         Trace trace;
         trace.klass = klass;
         trace.half = int(started & 1);
@@ -653,7 +668,8 @@ int main(int argc, char **argv) {
       beat = beat + 1 == beats ? 0 : beat + 1;
     }
 
-    observer.sample(bits, distance);
+    // Sampled ahead of a window too, for the distances of its first row
+    if (!active.empty() || beat == 0) observer.sample(bits, distance);
     for (auto &trace : active) {
       std::memcpy(&trace.bits[size_t(trace.rows) * slots], bits.data(), slots);
       std::memcpy(&trace.distance[size_t(trace.rows) * registers], distance.data(), registers * sizeof(uint16_t));
@@ -795,6 +811,9 @@ int main(int argc, char **argv) {
   report << "traces " << settings.traces << " (fixed " << long(count(0) + count(1)) << ", random "
          << long(count(2) + count(3)) << "), window " << window << " cycles, eta " << settings.eta << ", n " << n
          << ", q " << settings.modulus << ", seed " << settings.seed << "\n";
+  report << "first input beat to first coefficient out: " << latency_low << " to " << latency_high
+         << " cycles, so the window follows coefficients 0 to " << long(window) - long(latency_high) - 1
+         << " through the whole pipeline\n";
   report << "probes " << probes.size() << ", " << narrow << " tested as tuples (up to " << settings.tuple_max
          << " varying bits), widest " << widest << " varying bits\n";
   for (const Part *part : {&values, &distances, &products, &tuples}) {
@@ -803,7 +822,14 @@ int main(int argc, char **argv) {
            << part->confirmed.where << "; " << part->crossings << " points over " << threshold << " in both halves\n";
     for (const auto &failure : part->failures) report << "  over: " << failure << "\n";
   }
-  report << "output mismatches " << mismatches << ", constant bits that changed " << constant_breaks << "\n";
+  report << "output mismatches " << mismatches << ", probe bits constant in calibration that changed later "
+         << constant_breaks << "\n";
+  for (int slot = 0, listed = 0; slot < slots && listed < 10; ++slot) {
+    if (changed_later[slot]) {
+      report << "  changed: " << observer.slot_name(slot) << "\n";
+      ++listed;
+    }
+  }
   const bool leak = values.crossings + distances.crossings + products.crossings + tuples.crossings > 0;
   const bool broken = mismatches > 0 || constant_breaks > 0;
   report << "RESULT: " << (leak ? "leakage found" : "no leakage found") << ", "

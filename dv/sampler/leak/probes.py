@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Write the glitch-extended probes of a synthesized netlist.
 
-A probe is one register of the RTL together with every register bit and data
-input bit in the combinational fan-in of its cells' D pins. Each output line
-is the register's name followed by its members, named as in the register
-record, so the leakage harness can read them from the RTL simulation.
+A probe is placed on the data input of every register cell and sees every
+register bit and data input bit in that input's combinational fan-in. Each
+output line is the register bit's name followed by its members, named as in
+the register record, so the leakage harness can read them from the RTL
+simulation. Cells with the same fan-in share one line.
 """
 
 import argparse
@@ -133,7 +134,7 @@ def main():
     parser.add_argument("--observed", nargs="+", default=["in_share0_i", "in_share1_i"],
                         help="data inputs that the harness drives and reads")
     parser.add_argument("--skip", nargs="*", default=[],
-                        help="register name prefixes that get no probe of their own")
+                        help="register name prefixes whose cells get no probe of their own")
     args = parser.parse_args()
 
     library = read_liberty(args.liberty)
@@ -192,8 +193,7 @@ def main():
     dropped = set()
     for name in sorted(registers):
         source = record[name]
-        target = register_of(source)
-        if any(target.startswith(prefix) for prefix in args.skip):
+        if any(source.startswith(prefix) for prefix in args.skip):
             continue
         kind, pins = cells[name]
         for pin, net in pins.items():
@@ -202,7 +202,7 @@ def main():
                     if leaf in inputs and register_of(leaf) not in args.observed:
                         dropped.add(register_of(leaf))
                     else:
-                        probes[target].add(leaf)
+                        probes[source].add(leaf)
 
     # One line per distinct fan-in; registers with the same fan-in share it
     by_members = collections.OrderedDict()
@@ -215,7 +215,7 @@ def main():
         for members, targets in by_members.items():
             handle.write(targets[0] + " " + " ".join(members) + "\n")
     widest = max((len(members) for members in by_members), default=0)
-    print(f"{len(registers)} register cells, {len(probes)} registers probed, "
+    print(f"{len(registers)} register cells, {len(probes)} probed, "
           f"{len(by_members)} distinct probes, widest {widest} bits")
     if not by_members:
         sys.exit("no probe written")
