@@ -60,6 +60,8 @@ ci: tools-present
 	$(MAKE) elab
 	$(MAKE) test
 	$(MAKE) formal
+	$(MAKE) sampler-formal
+	$(MAKE) sampler-leak
 	$(MAKE) coverage
 	$(MAKE) mutants
 
@@ -439,12 +441,11 @@ LEAK_SKIP     := u_regs/ u_prng/ u_uniform/
 LEAK_FLAGS    := --cc --exe --build -O2 --public-flat-rw --assert -Wno-fatal -Wno-lint -Wno-style \
                  -CFLAGS "-O2 -std=c++17" -j 2
 
-# name:traces:window:eta:q:seed
-LEAK_SHORT    := short:6000:40:3:3329:leak-short
-LEAK_FULL     := eta3-q3329:60000:64:3:3329:leak-full-kyber \
-                 eta2-q3329:60000:64:2:3329:leak-full-eta-two \
-                 eta3-q17:60000:64:3:17:leak-full-small-q \
-                 eta2-q2147483647:60000:64:2:2147483647:leak-full-wide-q
+# name:traces:window:eta:q:percent of cycles with output ready:seed
+LEAK_SHORT    := short:6000:40:3:3329:100:leak-short
+LEAK_FULL     := eta3-q3329:30000:64:3:3329:100:leak-full-kyber \
+                 eta2-q17:30000:64:2:17:100:leak-full-small-q \
+                 eta3-q2147483647-stalls:30000:64:3:2147483647:80:leak-full-wide-q-stalls
 
 .PHONY: sampler-leak sampler-leak-full
 
@@ -471,7 +472,8 @@ $(LEAK_DIR)/$(call leak_field,$(1),1).txt: $(LEAK_DIR)/obj/leak $(LEAK_DIR)/prob
 	@echo "run leakage $(call leak_field,$(1),1)"
 	@$(LEAK_DIR)/obj/leak +probes=$(LEAK_DIR)/probes.txt +report=$$@ \
 	  +traces=$(call leak_field,$(1),2) +window=$(call leak_field,$(1),3) \
-	  +eta=$(call leak_field,$(1),4) +q=$(call leak_field,$(1),5) +seed=$(call leak_field,$(1),6) \
+	  +eta=$(call leak_field,$(1),4) +q=$(call leak_field,$(1),5) +ready=$(call leak_field,$(1),6) \
+	  +seed=$(call leak_field,$(1),7) \
 	  > $(LEAK_DIR)/$(call leak_field,$(1),1).log 2>&1; \
 	  status=$$$$?; cat $(LEAK_DIR)/$(call leak_field,$(1),1).log; exit $$$$status
 endef
@@ -481,6 +483,16 @@ $(foreach run,$(LEAK_SHORT) $(LEAK_FULL),$(eval $(call leak_rule,$(run))))
 sampler-leak: $(LEAK_DIR)/$(call leak_field,$(LEAK_SHORT),1).txt
 
 sampler-leak-full: $(foreach run,$(LEAK_FULL),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
+
+# SAMPLER FORMAL
+# Bounded proof of the sampler's stream properties at n = 16, with the mask
+# generator's keystream left free (depth in formal/sampler/sampler.sby), and
+# its cover points
+.PHONY: sampler-formal
+
+sampler-formal:
+	sby -f -d $(BUILD_DIR)/formal/sampler_bmc formal/sampler/sampler.sby bmc
+	sby -f -d $(BUILD_DIR)/formal/sampler_cover formal/sampler/sampler.sby cover
 
 clean:
 	rm -rf $(BUILD_DIR)

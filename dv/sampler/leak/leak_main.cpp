@@ -27,6 +27,7 @@ struct Settings {
   uint32_t modulus = 3329;
   int tuple_max = 8;
   int calibration = 128;
+  int ready_percent = 100;
   double threshold = 4.5;
   long max_cycles_per_poly = 4000;
   std::string seed = "leak-short";
@@ -439,6 +440,7 @@ int main(int argc, char **argv) {
   settings.tuple_max = std::atoi(plusarg(argc, argv, "tuple_max", "8").c_str());
   settings.calibration = std::atoi(plusarg(argc, argv, "calibration", "128").c_str());
   settings.seed = plusarg(argc, argv, "seed", settings.seed);
+  settings.ready_percent = std::atoi(plusarg(argc, argv, "ready", "100").c_str());
   settings.probes = plusarg(argc, argv, "probes", "");
   settings.report = plusarg(argc, argv, "report", settings.report);
   if (settings.probes.empty()) fail("no probe list given (+probes=FILE)");
@@ -617,6 +619,7 @@ int main(int argc, char **argv) {
     dut.in_share1_i = stream[beat] ^ mask;
     dut.in_last_i = beat == beats - 1;
     dut.entropy_data_i = uint32_t(random.next());
+    dut.out_ready_i = int(random.next() % 100) < settings.ready_percent;
     dut.eval();
 
     const bool taken = dut.in_valid_i && dut.in_ready_o;
@@ -810,7 +813,8 @@ int main(int argc, char **argv) {
   std::ostringstream report;
   report << "traces " << settings.traces << " (fixed " << long(count(0) + count(1)) << ", random "
          << long(count(2) + count(3)) << "), window " << window << " cycles, eta " << settings.eta << ", n " << n
-         << ", q " << settings.modulus << ", seed " << settings.seed << "\n";
+         << ", q " << settings.modulus << ", output ready " << settings.ready_percent << "% of cycles, seed "
+         << settings.seed << "\n";
   report << "first input beat to first coefficient out: " << latency_low << " to " << latency_high
          << " cycles, so the window follows coefficients 0 to " << long(window) - long(latency_high) - 1
          << " through the whole pipeline\n";

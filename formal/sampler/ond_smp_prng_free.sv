@@ -1,0 +1,24 @@
+// Mask generator stand-in for the proofs: every keystream bit and valid is free
+module ond_smp_prng
+  import ond_smp_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    clear_i,
+    input  logic                    reseed_i,
+    input  logic                    entropy_valid_i,
+    output logic                    entropy_ready_o,
+    input  logic [EntropyWidth-1:0] entropy_data_i,
+    output logic                    stream_valid_o,
+    input  logic                    stream_ready_i,
+    output logic [ StreamWidth-1:0] stream_o
+);
+
+  (* anyseq *) logic                   free_valid;
+  (* anyseq *) logic [StreamWidth-1:0] free_stream;
+
+  assign entropy_ready_o = 1'b0;
+  assign stream_valid_o  = free_valid && !clear_i;
+  assign stream_o        = free_stream;
+
+endmodule

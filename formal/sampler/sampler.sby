@@ -1,0 +1,34 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 64
+cover: mode cover
+cover: depth 90
+
+[engines]
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -I . --top ond_smp_formal ond_fifo.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
+prep -top ond_smp_formal
+async2sync
+dffunmap
+
+[files]
+rtl/common/ond_assert.svh
+rtl/common/ond_fifo.sv
+rtl/sampler/ond_smp_pkg.sv
+rtl/sampler/ond_smp_regs.sv
+formal/sampler/ond_smp_prng_free.sv
+rtl/sampler/ond_smp_uniform.sv
+rtl/sampler/ond_smp_unpack.sv
+rtl/sampler/ond_smp_and.sv
+rtl/sampler/ond_smp_popcount.sv
+rtl/sampler/ond_smp_b2a.sv
+rtl/sampler/ond_smp_top.sv
+formal/sampler/ond_smp_props.sv
+formal/sampler/ond_smp_formal.sv

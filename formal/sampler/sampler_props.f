@@ -1,0 +1,2 @@
+ond_smp_props.sv
+ond_smp_bind.sv
