@@ -35,13 +35,13 @@ UNITS = {
 
 # The sampler's units, drawn apart from the engine's (--block sampler)
 SAMPLER_UNITS = {
-    "smp_regs": (["rtl/sampler/ond_smp_regs.sv"], "sampler_unit_regs"),
+    "smp_regs": (["rtl/sampler/ond_smp_regs.sv"], "sampler_top_registers"),
     "smp_prng": (["rtl/sampler/ond_smp_prng.sv", "rtl/sampler/ond_smp_trivium.sv"], "sampler_unit_prng"),
     "smp_uniform": (["rtl/sampler/ond_smp_uniform.sv"], "sampler_unit_uniform"),
-    "smp_unpack": (["rtl/sampler/ond_smp_unpack.sv"], "sampler-smoke"),
-    "smp_popcount": (["rtl/sampler/ond_smp_popcount.sv", "rtl/sampler/ond_smp_and.sv"], "sampler-smoke"),
-    "smp_b2a": (["rtl/sampler/ond_smp_b2a.sv"], "sampler-smoke"),
-    "smp_top": (["rtl/sampler/ond_smp_top.sv"], "sampler-smoke"),
+    "smp_unpack": (["rtl/sampler/ond_smp_unpack.sv"], "sampler_top_vectors"),
+    "smp_popcount": (["rtl/sampler/ond_smp_popcount.sv", "rtl/sampler/ond_smp_and.sv"], "sampler_top_vectors"),
+    "smp_b2a": (["rtl/sampler/ond_smp_b2a.sv"], "sampler_top_vectors"),
+    "smp_top": (["rtl/sampler/ond_smp_top.sv"], "sampler_top_vectors"),
 }
 BLOCKS = {"engine": UNITS, "sampler": SAMPLER_UNITS}
 

@@ -28,8 +28,6 @@ COUNT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 TARGETS = {
     "sampler-leak": (re.compile(r"^RESULT: leakage found", re.M), re.compile(r"^RESULT: no leakage found", re.M)),
     "sampler-formal": (re.compile(r"DONE \(FAIL", re.M), None),
-    "sampler-smoke": (re.compile(r"beats checked, [1-9]|smoke test failed|time-out|assertion \S+ failed"),
-                      re.compile(r"beats checked, 0 errors")),
 }
 LARGEST = re.compile(r"^(.*?): \d+ tests, largest \|t\| (\S+) .*?; largest in both halves (\S+)", re.M)
 
@@ -84,6 +82,8 @@ def run(row):
 
     if row["test"].startswith("sampler_unit_"):
         log = f"build/test/sampler/unit_{row['test'][len('sampler_unit_'):]}.log"
+    elif row["test"].startswith("sampler_top_"):
+        log = f"build/sampler/test/top_{row['test'][len('sampler_top_'):]}.log"
     else:
         kind, _, name = row["test"].partition("_")
         log = f"build/test/{BUILD}/{kind}_{name}.log"
