@@ -22,7 +22,8 @@ module ond_smp_formal
     input logic                       in_last_i,
     input logic                       out_ready_i,
     input logic                       entropy_valid_i,
-    input logic [   EntropyWidth-1:0] entropy_data_i
+    input logic [   EntropyWidth-1:0] entropy_data_i,
+    input logic [      IndexBits-1:0] select_i
 );
 
   logic                     s_axil_awready;
@@ -81,8 +82,6 @@ module ond_smp_formal
       .irq_o           (irq)
   );
 
-  // One coefficient index, free but fixed for the whole run
-  (* anyconst *) logic [IndexBits-1:0] select;
 
   ond_smp_props #(
       .MinLogDim   (MinLogDim),
@@ -103,7 +102,7 @@ module ond_smp_formal
       .out_error_i (out_error),
       .cfg_i       (u_top.cfg_q),
       .abort_i     (u_top.abort),
-      .select_i    (select)
+      .select_i    (select_i)
   );
 
   // ENVIRONMENT
@@ -115,6 +114,7 @@ module ond_smp_formal
   logic                 open_q;
   logic [          3:0] beat_q;
   logic [          3:0] last_beat;
+  logic [IndexBits-1:0] select_q;
 
   // Beats of one polynomial at LOG2N 8: 2 eta n / 64, at least one
   assign last_beat = 4'(((u_top.cfg_q.eta3 ? 6 : 4) << MinLogDim) / BeatWidth) - 4'(
@@ -126,6 +126,7 @@ module ond_smp_formal
     in_share0_q <= in_share0_i;
     in_share1_q <= in_share1_i;
     in_last_q   <= in_last_i;
+    select_q    <= select_i;
     if (!rst_ni) begin
       open_q <= 1'b0;
       beat_q <= '0;
@@ -141,6 +142,9 @@ module ond_smp_formal
     end else begin
       assume (rst_ni);
     end
+
+    // one coefficient index, free but fixed for the whole run
+    assume (init_q || select_i == select_q);
 
     // software: writes to CTRL and CONFIG only, at the smallest LOG2N, so q
     // stays at its reset value and n at 2^MinLogDim

@@ -14,8 +14,9 @@ module ond_smp_prng
     output logic [ StreamWidth-1:0] stream_o
 );
 
-  (* anyseq *) logic                   free_valid;
-  (* anyseq *) logic [StreamWidth-1:0] free_stream;
+  // Left undriven on purpose: the proof takes undriven bits as free in every cycle
+  logic                   free_valid;
+  logic [StreamWidth-1:0] free_stream;
 
   assign entropy_ready_o = 1'b0;
   assign stream_valid_o  = free_valid && !clear_i;

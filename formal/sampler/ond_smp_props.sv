@@ -31,13 +31,6 @@ module ond_smp_props
   typedef logic [IndexBits-1:0] index_t;
   typedef logic [PolyBits-1:0] poly_t;
 
-  // One record per polynomial: the unmasked bits of its checked coefficient
-  typedef struct packed {
-    index_t                 select;
-    logic                   eta3;
-    logic [2*GroupBits-1:0] bits;
-    logic                   aborted;
-  } record_t;
 
   function automatic index_t dimension(smp_cfg_t cfg);
     return index_t'(1) << (MinLogDim + 32'(cfg.log_n));
@@ -52,18 +45,50 @@ module ond_smp_props
   endfunction
 
   // INPUT SIDE
-  logic                   in_take;
-  logic                   in_open_q;  // a packet is between its first beat and in_last_i
-  logic [   BeatBits-1:0] in_beat_q;
-  poly_t                  in_poly_q;
-  index_t                 rotate_q;
-  index_t                 select;
-  record_t [3:0]          record_q;
-  logic    [BeatWidth-1:0] unmasked;
+  logic                            in_take;
+  logic                            in_open_q;  // a packet is between its first beat and in_last_i
+  logic    [         BeatBits-1:0] in_beat_q;
+  poly_t                           in_poly_q;
+  index_t                          rotate_q;
+  index_t                          select;
+  // One record per polynomial: the unmasked bits of its checked coefficient
+  index_t  [                  3:0] select_q;
+  logic    [                  3:0] eta3_q;
+  logic    [                  3:0][2*GroupBits-1:0] bits_q;
+  logic    [                  3:0] aborted_q;
+  logic    [      2*GroupBits-1:0] bits_next;
+  logic    [        BeatWidth-1:0] unmasked;
+  poly_t                           capture_poly;
+  index_t                          capture_select;
+  logic                            capture_eta3;
+  logic    [         BeatBits-1:0] capture_beat;
+  logic    [                 15:0] position      [2*GroupBits];
+  logic    [      2*GroupBits-1:0] capture_hit;
+  logic    [      2*GroupBits-1:0] capture_bit;
 
   assign in_take  = in_valid_i && in_ready_i;
   assign unmasked = in_share0_i ^ in_share1_i;
   assign select   = RotateSelect ? (rotate_q & (dimension(cfg_i) - 1'b1)) : select_i;
+
+  // Stream bits of the checked coefficient that the offered beat carries
+  always_comb begin
+    capture_poly   = in_open_q ? in_poly_q : in_poly_q + 1'b1;
+    capture_select = in_open_q ? select_q[in_poly_q] : select;
+    capture_eta3   = in_open_q ? eta3_q[in_poly_q] : cfg_i.eta3;
+    capture_beat   = in_open_q ? in_beat_q : '0;
+    for (int unsigned bit_index = 0; bit_index < 2 * GroupBits; bit_index++) begin
+      position[bit_index] = 16'(capture_select) * (capture_eta3 ? 16'd6 : 16'd4) + 16'(bit_index);
+      capture_hit[bit_index] = (bit_index < (capture_eta3 ? 6 : 4))
+          && (position[bit_index][15:6] == 10'(capture_beat));
+      capture_bit[bit_index] = unmasked[position[bit_index][5:0]];
+    end
+    bits_next = in_open_q ? bits_q[in_poly_q] : '0;
+    for (int unsigned bit_index = 0; bit_index < 2 * GroupBits; bit_index++) begin
+      if (capture_hit[bit_index]) begin
+        bits_next[bit_index] = capture_bit[bit_index];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,34 +96,28 @@ module ond_smp_props
       in_beat_q <= '0;
       in_poly_q <= '0;
       rotate_q  <= '0;
-      record_q  <= '0;
+      select_q  <= '0;
+      eta3_q    <= '0;
+      bits_q    <= '0;
+      aborted_q <= '0;
     end else begin
       if (in_take) begin
         in_open_q <= !in_last_i;
         in_beat_q <= in_last_i ? '0 : in_beat_q + 1'b1;
+        bits_q[capture_poly] <= bits_next;
         if (!in_open_q) begin
-          record_q[in_poly_q+1'b1]        <= '0;
-          record_q[in_poly_q+1'b1].select <= select;
-          record_q[in_poly_q+1'b1].eta3   <= cfg_i.eta3;
-          in_poly_q                       <= in_poly_q + 1'b1;
-          rotate_q                        <= rotate_q + index_t'(5);
-        end
-        // Capture every bit of the checked coefficient that this beat carries
-        for (int unsigned bit_index = 0; bit_index < 2 * GroupBits; bit_index++) begin
-          automatic poly_t  poly = in_open_q ? in_poly_q : in_poly_q + 1'b1;
-          automatic index_t chosen = in_open_q ? record_q[in_poly_q].select : select;
-          automatic logic   eta3 = in_open_q ? record_q[in_poly_q].eta3 : cfg_i.eta3;
-          automatic int unsigned position = 32'(chosen) * (eta3 ? 6 : 4) + bit_index;
-          automatic int unsigned beat = in_open_q ? 32'(in_beat_q) : 0;
-          if (bit_index < (eta3 ? 6 : 4) && (position / BeatWidth) == beat) begin
-            record_q[poly].bits[bit_index] <= unmasked[position%BeatWidth];
-          end
+          select_q[capture_poly] <= select;
+          eta3_q[capture_poly]   <= cfg_i.eta3;
+          in_poly_q              <= capture_poly;
+          rotate_q               <= rotate_q + index_t'(5);
         end
       end
-      // A polynomial is aborted if ABORT comes while it is open at the output
-      if (abort_i) begin
-        for (int unsigned poly = 0; poly < 4; poly++) begin
-          record_q[poly].aborted <= 1'b1;
+      // A polynomial is aborted if ABORT comes while it is open
+      for (int unsigned poly = 0; poly < 4; poly++) begin
+        if (abort_i) begin
+          aborted_q[poly] <= 1'b1;
+        end else if (in_take && !in_open_q && poly_t'(poly) == capture_poly) begin
+          aborted_q[poly] <= 1'b0;
         end
       end
     end
@@ -111,11 +130,9 @@ module ond_smp_props
   poly_t  out_current;
   logic [OutWidth:0] out_sum;
   coef_t  out_value;
-  record_t current;
 
   assign out_take    = out_valid_i && out_ready_i;
   assign out_current = out_poly_q + 1'b1;
-  assign current     = record_q[out_current];
   assign out_sum     = {1'b0, out_share0_i} + {1'b0, out_share1_i};
   assign out_value   = coef_t'((out_sum >= (OutWidth + 1)'(cfg_i.q)) ? out_sum - (OutWidth + 1)'(cfg_i.q) : out_sum);
 
@@ -143,7 +160,7 @@ module ond_smp_props
   // An earlier last beat is the zero closing beat of an aborted polynomial
   assert property (@(posedge clk_i)
       !rst_ni || !out_valid_i || !out_last_i || (out_index_q == dimension(cfg_i) - 1'b1)
-      || (out_error_i && out_share0_i == '0 && out_share1_i == '0 && current.aborted))
+      || (out_error_i && out_share0_i == '0 && out_share1_i == '0 && aborted_q[out_current]))
   else $error("sampler property EarlyLastIsAbort failed");
 
   // Output polynomials follow input packets, at most two in flight
@@ -156,9 +173,9 @@ module ond_smp_props
 
   // The checked coefficient comes out in its place with its own input bits
   assert property (@(posedge clk_i)
-      !rst_ni || !out_valid_i || out_error_i || (out_index_q != current.select)
+      !rst_ni || !out_valid_i || out_error_i || (out_index_q != select_q[out_current])
       || (out_share0_i < OutWidth'(cfg_i.q) && out_share1_i < OutWidth'(cfg_i.q)
-          && out_value == expected(current.bits, current.eta3, cfg_i.q)))
+          && out_value == expected(bits_q[out_current], eta3_q[out_current], cfg_i.q)))
   else $error("sampler property CoefficientInPlace failed");
 
   // Shares of every beat lie in [0, q)

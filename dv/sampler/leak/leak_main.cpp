@@ -178,6 +178,7 @@ class Observer {
   const std::vector<Register> &registers() const { return registers_; }
   const std::string &slot_name(int slot) const { return slot_names_[slot]; }
   bool slot_is_register(int slot) const { return slot_register_[slot]; }
+  const Register &owner(int slot) const { return registers_[slot_owner_[slot]]; }
 
  private:
   void add(const std::string &name, const VerilatedVar &var, bool is_register) {
@@ -210,6 +211,7 @@ class Observer {
         slot_name << "[" << bit + reg.low_bit << "]";
         slot_names_.push_back(slot_name.str());
         slot_register_.push_back(is_register);
+        slot_owner_.push_back(int(registers_.size()));
       }
     }
     by_name_[name] = registers_.size();
@@ -220,6 +222,7 @@ class Observer {
   std::map<std::string, size_t> by_name_;
   std::vector<std::string> slot_names_;
   std::vector<bool> slot_register_;
+  std::vector<int> slot_owner_;
   int slots_ = 0;
 };
 
@@ -228,8 +231,21 @@ struct Probe {
   std::string name;
   std::vector<int> members;      // slots that vary
   std::vector<int> all_members;  // every slot of the fan-in
-  long tuple_offset = -1;        // into the tuple counts, narrow probes only
 };
+
+// A set of probe bits tested jointly, one test per value of the set
+struct Tuple {
+  std::string name;
+  std::vector<int> members;
+  long offset;  // into the tuple counts
+};
+
+// Share registers end in _s0_q or _s1_q, and fresh randomness has fresh or mask in its name
+bool carries_shares(const std::string &name) {
+  return name.find("_s0_q") != std::string::npos || name.find("_s1_q") != std::string::npos ||
+         name.find("fresh") != std::string::npos || name.find("mask") != std::string::npos ||
+         name.find("in_share") != std::string::npos;
+}
 
 std::vector<Probe> read_probes(const std::string &path, const Observer &observer) {
   std::vector<Probe> probes;
@@ -501,6 +517,8 @@ int main(int argc, char **argv) {
   std::vector<int> varying_index(slots, -1);
   std::vector<std::pair<int, int>> pairs;
   long tuple_cells = 0;
+  std::vector<Tuple> tuple_list;
+  long whole_tuples = 0, share_tuples = 0;
   Accumulator groups[NumGroups];
   long constant_breaks = 0;
   std::vector<uint8_t> probe_member(slots, 0), changed_later(slots, 0);
@@ -526,10 +544,33 @@ int main(int argc, char **argv) {
           if (seen.emplace(key, int(pairs.size())).second) pairs.push_back(key);
         }
       }
-      if (!probe.members.empty() && int(probe.members.size()) <= settings.tuple_max) {
-        probe.tuple_offset = tuple_cells;
-        tuple_cells += 1L << probe.members.size();
+    }
+
+    // Narrow probes are tested whole. A wider probe is also tested on the lowest
+    // varying bit of each share or mask register in it, because a relation
+    // between arithmetic shares mod an odd q shows in their low bits and would
+    // take more than two bits to see.
+    std::map<std::vector<int>, int> tuple_seen;
+    auto add_tuple = [&](const std::string &name, const std::vector<int> &members) {
+      if (members.empty() || int(members.size()) > settings.tuple_max) return false;
+      if (!tuple_seen.emplace(members, 0).second) return false;
+      tuple_list.push_back({name, members, tuple_cells});
+      tuple_cells += 1L << members.size();
+      return true;
+    };
+    for (const auto &probe : probes) whole_tuples += add_tuple(probe.name, probe.members);
+    for (const auto &probe : probes) {
+      std::map<std::string, int> lowest;
+      for (int slot : probe.members) {
+        const Register &owner = observer.owner(slot);
+        if (!carries_shares(owner.name)) continue;
+        const auto found = lowest.find(owner.name);
+        if (found == lowest.end() || slot < found->second) lowest[owner.name] = slot;
       }
+      std::vector<int> members;
+      for (const auto &entry : lowest) members.push_back(entry.second);
+      std::sort(members.begin(), members.end());
+      if (members.size() >= 2) share_tuples += add_tuple(probe.name + " low bits", members);
     }
     const double bytes = double(NumGroups) * window *
                          (8.0 * varying.size() + 8.0 * slots + 4.0 * pairs.size() + 16.0 * registers + 4.0 * tuple_cells);
@@ -587,11 +628,10 @@ int main(int argc, char **argv) {
         group.distance_sum[size_t(row) * registers + index] += changed[index];
         group.distance_square[size_t(row) * registers + index] += double(changed[index]) * changed[index];
       }
-      for (const auto &probe : probes) {
-        if (probe.tuple_offset < 0) continue;
+      for (const auto &tuple : tuple_list) {
         long value = 0;
-        for (size_t member = 0; member < probe.members.size(); ++member) value |= long(values[probe.members[member]]) << member;
-        ++group.tuples[size_t(row) * tuple_cells + probe.tuple_offset + value];
+        for (size_t member = 0; member < tuple.members.size(); ++member) value |= long(values[tuple.members[member]]) << member;
+        ++group.tuples[size_t(row) * tuple_cells + tuple.offset + value];
       }
     }
     ++group.traces;
@@ -783,33 +823,28 @@ int main(int argc, char **argv) {
       products.add(t[2], t[0], t[1], threshold,
                    where(observer.slot_name(a) + " x " + observer.slot_name(b), row));
     }
-    for (const auto &probe : probes) {
-      if (probe.tuple_offset < 0) continue;
-      for (long value = 0; value < (1L << probe.members.size()); ++value) {
+    for (const auto &tuple : tuple_list) {
+      for (long value = 0; value < (1L << tuple.members.size()); ++value) {
         double t[3];
         for (int half = 0; half < 3; ++half) {
           double f = 0, r = 0, nf = 0, nr = 0;
           for (int part = 0; part < 2; ++part) {
             if (half < 2 && part != half) continue;
-            f += groups[group_of(0, part)].tuples[size_t(row) * tuple_cells + probe.tuple_offset + value];
-            r += groups[group_of(1, part)].tuples[size_t(row) * tuple_cells + probe.tuple_offset + value];
+            f += groups[group_of(0, part)].tuples[size_t(row) * tuple_cells + tuple.offset + value];
+            r += groups[group_of(1, part)].tuples[size_t(row) * tuple_cells + tuple.offset + value];
             nf += count(group_of(0, part));
             nr += count(group_of(1, part));
           }
           t[half] = bit_t(f, nf, r, nr);
         }
-        tuples.add(t[2], t[0], t[1], threshold, where(probe.name + " = " + std::to_string(value), row));
+        tuples.add(t[2], t[0], t[1], threshold, where(tuple.name + " = " + std::to_string(value), row));
       }
     }
   }
 
   // REPORT
-  long narrow = 0;
   size_t widest = 0;
-  for (const auto &probe : probes) {
-    narrow += probe.tuple_offset >= 0;
-    widest = std::max(widest, probe.members.size());
-  }
+  for (const auto &probe : probes) widest = std::max(widest, probe.members.size());
   std::ostringstream report;
   report << "traces " << settings.traces << " (fixed " << long(count(0) + count(1)) << ", random "
          << long(count(2) + count(3)) << "), window " << window << " cycles, eta " << settings.eta << ", n " << n
@@ -818,8 +853,9 @@ int main(int argc, char **argv) {
   report << "first input beat to first coefficient out: " << latency_low << " to " << latency_high
          << " cycles, so the window follows coefficients 0 to " << long(window) - long(latency_high) - 1
          << " through the whole pipeline\n";
-  report << "probes " << probes.size() << ", " << narrow << " tested as tuples (up to " << settings.tuple_max
-         << " varying bits), widest " << widest << " varying bits\n";
+  report << "probes " << probes.size() << ", widest " << widest << " varying bits; tuples of up to "
+         << settings.tuple_max << " bits: " << whole_tuples << " whole probes, " << share_tuples
+         << " of the low bits of the share and mask registers in a probe\n";
   for (const Part *part : {&values, &distances, &products, &tuples}) {
     report << part->title << ": " << part->tests << " tests, largest |t| " << part->largest.value << " at "
            << part->largest.where << "; largest in both halves " << part->confirmed.value << " at "
