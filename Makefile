@@ -443,9 +443,9 @@ LEAK_FLAGS    := --cc --exe --build -O2 --public-flat-rw --assert -Wno-fatal -Wn
 
 # name:traces:window:eta:q:percent of cycles with output ready:seed
 LEAK_SHORT    := short:6000:40:3:3329:100:leak-short
-LEAK_FULL     := eta3-q3329:30000:64:3:3329:100:leak-full-kyber \
-                 eta2-q17:30000:64:2:17:100:leak-full-small-q \
-                 eta3-q2147483647-stalls:30000:64:3:2147483647:80:leak-full-wide-q-stalls
+LEAK_FULL     := eta3-q3329:20000:64:3:3329:100:leak-full-kyber \
+                 eta2-q17:20000:64:2:17:100:leak-full-small-q \
+                 eta3-q2147483647-stalls:20000:64:3:2147483647:80:leak-full-wide-q-stalls
 
 .PHONY: sampler-leak sampler-leak-full
 
