@@ -339,3 +339,131 @@ port                    dir    description
 ``c0_o``                out    ``coef_t``, share 0
 ``c1_o``                out    ``coef_t``, share 1
 ======================  =====  ========================================================
+
+Leakage
+-------
+
+Target S2 is checked by a fixed-versus-random Welch t-test in simulation.
+Verilator builds the RTL with every variable public, and a C++ harness
+(``dv/sampler/leak/leak_main.cpp``) reads every register named ``*_q`` in
+every cycle. Both input shares are random, and the entropy port offers a new
+random word in every cycle, so the mask generator is reseeded with fresh
+entropy for every polynomial. The fixed class is one input stream, drawn once
+per run, and the random class takes a new stream for every polynomial. The
+class of each polynomial is drawn at random, and polynomials run back to back.
+Every output beat is checked against the centered binomial distribution of
+its stream, and a mismatch fails the run.
+
+A trace is one polynomial, seen over a window of cycles that starts when its
+first input beat is taken. The first coefficient leaves 12 cycles after that
+beat, so a window of W cycles follows coefficients 0 to W - 13 through every
+stage of the pipeline. The tests are:
+
+* (a) the value of every register bit, and the Hamming distance of every
+  register from the cycle before, at every cycle of the window;
+* (b) one glitch-extended probe for every register cell of the datapath,
+  taken from the synthesized netlist: the register bits and data input bits in
+  the combinational fan-in of the cell's data input
+  (``dv/sampler/leak/probes.py``). Every pair of bits of a probe is tested
+  through its centred product, and a probe of at most eight varying bits is
+  also tested as a whole tuple, with one test per tuple value.
+
+The register file, the mask generator and the uniform source get no probe of
+their own, because they hold public configuration or randomness that never
+meets the data. Their bits are still tested in (a) and as members of other
+probes. Bits that do not change in a calibration set of 128 polynomials
+(configuration, and share bits above the bit length of q) are left out of the
+pairs, and such a bit that changes later fails the run.
+
+A run makes millions of tests, so a leak-free design crosses 4.5 in a few
+points by chance (about 7 in a million tests). As in the usual test vector
+leakage assessment, we split the traces by polynomial number into two
+independent halves, and a point fails when |t| exceeds 4.5 in both halves with
+the same sign. The report gives the largest |t| over all traces and the
+largest that both halves reach.
+
+Formal
+------
+
+A bounded proof (``make sampler-formal``, SymbiYosys) checks that the output
+stream follows the input packets. The harness ``formal/sampler`` instantiates
+``ond_smp_top`` with ``MinLogDim`` 4, so n is 16 and a polynomial takes one
+beat at eta 2 and two at eta 3. The mask generator is replaced by a stand-in
+whose keystream valid is free in every cycle and whose keystream bits are
+zero, so randomness can run dry at any time but every mask is zero. With free
+keystream bits the solver did not get past the first output beat (step 52) in
+ten minutes, because it must then prove the modular sums for every mask. The
+masking itself is checked by the leakage test. The registers, the uniform
+source with its FIFOs, the datapath and the top are the RTL.
+
+The environment is free, with these limits:
+
+* writes go to CTRL and CONFIG only, with LOG2N 8, so q stays at its reset
+  value of 3,329 while ENABLE, ABORT and eta change at any time;
+* an input beat offered stays until it is taken, and every packet is exactly
+  one polynomial long;
+* ``out_ready_i`` is free.
+
+===============================  ==============================================================
+property                         statement
+===============================  ==============================================================
+AtMostNBeats                     no polynomial has more than n output beats
+LastOnBeatN                      beat n carries ``out_last_o``
+EarlyLastIsAbort                 a last beat before beat n has ``out_error_o`` and zero shares,
+                                 and ABORT was written while its polynomial was open
+OutputOfStartedPolynomial        every output beat belongs to a polynomial whose first input
+                                 beat was taken, and at most two are in flight
+TwoPolynomialsInFlight           at most two polynomials are open at any time
+CoefficientInPlace               for one coefficient index i, free but fixed for the run, beat
+                                 i of every polynomial without ``out_error_o`` has shares in
+                                 [0, q) whose sum is c[i] of that polynomial's own input bits
+SharesInRange                    both shares of every beat lie in [0, q)
+OfferedBeatHeld                  a beat offered stays, unchanged, until it is taken
+===============================  ==============================================================
+
+Because i is free, CoefficientInPlace covers every coefficient of every
+polynomial, so an input beat lost, used twice or taken for the wrong
+polynomial makes it fail. The cover task shows that the depth reaches the
+cases that matter.
+
+Results of ``make sampler-leak`` (eta 3, q = 3,329, n = 256, window of 40
+cycles, output always ready):
+
+======================  ==========  ===========  =================  ===========================
+test                    traces      tests        largest abs(t)     largest abs(t), both halves
+======================  ==========  ===========  =================  ===========================
+register bits           6,000       344,840      5.90               2.80
+Hamming distances       6,000       7,840        3.42               2.10
+probe bit pairs         6,000       5,792,960    5.06               3.10
+probe tuples            6,000       501,680      4.72               3.04
+======================  ==========  ===========  =================  ===========================
+
+``make sampler-leak-full`` runs 20,000 traces in each of three
+configurations, with a window of 64 cycles: eta 3 at q = 3,329, eta 2 at
+q = 17, and eta 3 at q = 2^31 - 1 with the output ready in 80% of the cycles,
+so that the pipeline stalls.
+
+FULL_RESULTS
+
+Masking bugs are planted in copies of the RTL by the mutant script (rows M35
+to M40 of ``dv/mutants/table.tsv``) and run through ``make sampler-leak``:
+
+====  ==================================================  ============================================
+row   bug                                                 result of the short run
+====  ==================================================  ============================================
+M35   two gadgets share one fresh bit                     caught by (a): bits 26.9, both halves 18.9
+M36   two generator instances take one IV                 not caught: 2.9 in both halves
+M37   a gadget without its share-0 cross-domain register  caught by (b) pairs only: 57.6, both halves 40.1
+M38   z not registered before it meets b0                 caught by (b) pairs only: 77.3, both halves 54.0
+M39   the refresh before the third-level gadget removed   not caught: 3.1 in both halves
+M40   z written into the share-1 register of a lane       caught by (b) low-bit tuples only: 17.7, both
+                                                          halves 12.3
+====  ==================================================  ============================================
+
+M37 and M38 show the point of part (b): the register values stay masked, and
+only a probe on the cone of the next register sees both shares. M36 leaks only
+weakly, because the candidates are 33-bit slices that do not line up with the
+64-bit words of the instances and the lane FIFOs decouple the lanes. For M39,
+the two sharings that meet in that gadget come from gadgets with their own
+fresh bits, so it may not leak at first order at all. Both stand in the
+known-issues list of the mutants.

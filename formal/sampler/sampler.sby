@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 90
 
 [engines]
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
