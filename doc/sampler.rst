@@ -378,8 +378,8 @@ pairs, and such a bit that changes later fails the run.
 A run makes millions of tests, so a leak-free design crosses 4.5 in a few
 points by chance (about 7 in a million tests). As in the usual test vector
 leakage assessment, we split the traces by polynomial number into two
-independent halves, and a point fails when |t| exceeds 4.5 in both halves with
-the same sign. The report gives the largest |t| over all traces and the
+independent halves, and a point fails when abs(t) exceeds 4.5 in both halves with
+the same sign. The report gives the largest abs(t) over all traces and the
 largest that both halves reach.
 
 Formal
@@ -443,7 +443,28 @@ configurations, with a window of 64 cycles: eta 3 at q = 3,329, eta 2 at
 q = 17, and eta 3 at q = 2^31 - 1 with the output ready in 80% of the cycles,
 so that the pipeline stalls.
 
-FULL_RESULTS
+=========================  ======================  ===========  ==============  ===============
+configuration              test                    tests        largest abs(t)  both halves
+=========================  ======================  ===========  ==============  ===============
+eta 3, q = 3,329           register bits           551,744      4.25            2.80
+\                          Hamming distances       12,544       3.82            2.67
+\                          probe bit pairs         9,268,736    5.36            3.57
+\                          probe tuples            802,688      4.45            2.91
+eta 2, q = 17              register bits           551,744      4.56            2.87
+\                          Hamming distances       12,544       3.81            2.22
+\                          probe bit pairs         5,315,072    4.52            3.04
+\                          probe tuples            497,536      4.96            3.14
+eta 3, q = 2^31 - 1,       register bits           551,744      4.66            2.76
+output ready 80%           Hamming distances       12,544       4.51            2.77
+\                          probe bit pairs         21,483,200   5.00            3.32
+\                          probe tuples            1,638,272    5.08            3.06
+=========================  ======================  ===========  ==============  ===============
+
+No point of any run crosses 4.5 in both halves, and every output beat of
+every run matched the reference. With stalls the first coefficient leaves 12
+to 27 cycles after the first beat, so that window follows coefficients 0 to
+36 whole. Later coefficients of a polynomial are not followed through their
+whole passage, and no run used n above 256.
 
 Masking bugs are planted in copies of the RTL by the mutant script (rows M35
 to M40 of ``dv/mutants/table.tsv``) and run through ``make sampler-leak``:
