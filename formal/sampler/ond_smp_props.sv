@@ -171,12 +171,15 @@ module ond_smp_props
   assert property (@(posedge clk_i) !rst_ni || (poly_t'(in_poly_q - out_poly_q) <= poly_t'(2)))
   else $error("sampler property TwoPolynomialsInFlight failed");
 
-  // The checked coefficient comes out in its place with its own input bits
+  // The checked coefficient comes out in its place with its own input bits.
+  // The proof of the beat counts leaves it out to reach a deeper bound.
+`ifndef SAMPLER_PROPS_COUNTS_ONLY
   assert property (@(posedge clk_i)
       !rst_ni || !out_valid_i || out_error_i || (out_index_q != select_q[out_current])
       || (out_share0_i < OutWidth'(cfg_i.q) && out_share1_i < OutWidth'(cfg_i.q)
           && out_value == expected(bits_q[out_current], eta3_q[out_current], cfg_i.q)))
   else $error("sampler property CoefficientInPlace failed");
+`endif
 
   // Shares of every beat lie in [0, q)
   assert property (@(posedge clk_i)

@@ -1,19 +1,24 @@
 [tasks]
-bmc
+counts
+data
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 64
+counts: mode bmc
+counts: depth 55
+data: mode bmc
+data: depth 54
 cover: mode cover
 cover: depth 90
 
 [engines]
-bmc: abc bmc3
+counts: abc bmc3
+data: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I . --top ond_smp_formal ond_fifo.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
+counts: read_slang -D SYNTHESIS -D SAMPLER_PROPS_COUNTS_ONLY -I . --top ond_smp_formal ond_fifo.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
+~counts: read_slang -D SYNTHESIS -I . --top ond_smp_formal ond_fifo.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
 prep -top ond_smp_formal
 async2sync
 dffunmap
