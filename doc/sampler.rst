@@ -423,8 +423,30 @@ OfferedBeatHeld                  a beat offered stays, unchanged, until it is ta
 
 Because i is free, CoefficientInPlace covers every coefficient of every
 polynomial, so an input beat lost, used twice or taken for the wrong
-polynomial makes it fail. The cover task shows that the depth reaches the
-cases that matter.
+polynomial makes it fail.
+
+``make sampler-formal`` has three tasks. The task ``counts`` proves every
+property but CoefficientInPlace to a depth of 55 cycles, the task ``data``
+proves them all to a depth of 54, and the task ``cover`` shows when the
+interesting states are first reached:
+
+===============================================  =====
+state                                            cycle
+===============================================  =====
+closing beat of an aborted polynomial taken      43
+ABORT with two polynomials open                  57
+two polynomials ended at the output              61
+beat n of a polynomial taken without an error    67
+===============================================  =====
+
+Both bounds were reached by runs of the same script at a larger depth, which
+we stopped after these steps because each further step took several minutes.
+The bounds therefore cover ABORT, the closing beats and the first
+coefficients of a polynomial, but not a polynomial that runs to its beat n,
+nor two polynomials in flight. Those cases are covered in simulation only, by
+the same properties bound into the top-level testbench through
+``formal/sampler/sampler_props.f``. There the checked index moves on by five
+with every polynomial.
 
 Results of ``make sampler-leak`` (eta 3, q = 3,329, n = 256, window of 40
 cycles, output always ready):
@@ -469,19 +491,22 @@ whole passage, and no run used n above 256.
 Masking bugs are planted in copies of the RTL by the mutant script (rows M35
 to M40 of ``dv/mutants/table.tsv``) and run through ``make sampler-leak``:
 
-====  ==================================================  ============================================
-row   bug                                                 result of the short run
-====  ==================================================  ============================================
-M35   two gadgets share one fresh bit                     caught by (a): bits 26.9, both halves 18.9
-M36   two generator instances take one IV                 not caught: 2.9 in both halves
-M37   a gadget without its share-0 cross-domain register  caught by (b) pairs only: 57.6, both halves 40.1
-M38   z not registered before it meets b0                 caught by (b) pairs only: 77.3, both halves 54.0
-M39   the refresh before the third-level gadget removed   not caught: 3.1 in both halves
-M40   z written into the share-1 register of a lane       caught by (b) low-bit tuples only: 17.7, both
-                                                          halves 12.3
-====  ==================================================  ============================================
+====  ==================================================  ===============================================
+row   bug                                                 largest abs(t) of the short run (both halves)
+====  ==================================================  ===============================================
+M35   two gadgets share one fresh bit                     caught: bits 27.5 (19.4), distances 36.0 (25.1),
+                                                          pairs 12.5 (8.6), tuples 13.3 (9.1)
+M36   two generator instances take one IV                 not caught: 3.3 at most
+M37   a gadget without its share-0 cross-domain register  caught by (b) only: pairs 57.6 (40.1), tuples
+                                                          11.0 (7.8)
+M38   z not registered before it meets b0                 caught by (b) only: pairs 77.3 (54.0), tuples
+                                                          25.5 (17.5)
+M39   the refresh before the third-level gadget removed   not caught: 3.1 at most
+M40   z written into the share-1 register of a lane       caught by the low-bit tuples only: 17.7 (12.3)
+====  ==================================================  ===============================================
 
-M37 and M38 show the point of part (b): the register values stay masked, and
+M40 also breaks the output values, which the run reports as mismatches. M37
+and M38 show the point of part (b): the register values stay masked, and
 only a probe on the cone of the next register sees both shares. M36 leaks only
 weakly, because the candidates are 33-bit slices that do not line up with the
 64-bit words of the instances and the lane FIFOs decouple the lanes. For M39,

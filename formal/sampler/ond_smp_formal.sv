@@ -2,7 +2,7 @@
 module ond_smp_formal
   import ond_smp_pkg::*;
 #(
-    parameter int unsigned MinLogDim = 4,
+    parameter  int unsigned MinLogDim = 4,
     localparam int unsigned IndexBits = MinLogDim + 3
 ) (
     input logic                       clk_i,

@@ -7,22 +7,22 @@ module ond_smp_props
     parameter bit RotateSelect = 1'b1,
     localparam int unsigned IndexBits = MinLogDim + 3
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  in_valid_i,
-    input logic                  in_ready_i,
-    input logic [ BeatWidth-1:0] in_share0_i,
-    input logic [ BeatWidth-1:0] in_share1_i,
-    input logic                  in_last_i,
-    input logic                  out_valid_i,
-    input logic                  out_ready_i,
-    input logic [  OutWidth-1:0] out_share0_i,
-    input logic [  OutWidth-1:0] out_share1_i,
-    input logic                  out_last_i,
-    input logic                  out_error_i,
-    input smp_cfg_t              cfg_i,
-    input logic                  abort_i,
-    input logic [ IndexBits-1:0] select_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     in_valid_i,
+    input logic                     in_ready_i,
+    input logic     [BeatWidth-1:0] in_share0_i,
+    input logic     [BeatWidth-1:0] in_share1_i,
+    input logic                     in_last_i,
+    input logic                     out_valid_i,
+    input logic                     out_ready_i,
+    input logic     [ OutWidth-1:0] out_share0_i,
+    input logic     [ OutWidth-1:0] out_share1_i,
+    input logic                     out_last_i,
+    input logic                     out_error_i,
+    input smp_cfg_t                 cfg_i,
+    input logic                     abort_i,
+    input logic     [IndexBits-1:0] select_i
 );
 
   localparam int unsigned PolyBits = 2;  // polynomials in flight, numbered mod 4
@@ -45,26 +45,26 @@ module ond_smp_props
   endfunction
 
   // INPUT SIDE
-  logic                            in_take;
-  logic                            in_open_q;  // a packet is between its first beat and in_last_i
-  logic    [         BeatBits-1:0] in_beat_q;
-  poly_t                           in_poly_q;
-  index_t                          rotate_q;
-  index_t                          select;
+  logic in_take;
+  logic in_open_q;  // a packet is between its first beat and in_last_i
+  logic [BeatBits-1:0] in_beat_q;
+  poly_t in_poly_q;
+  index_t rotate_q;
+  index_t select;
   // One record per polynomial: the unmasked bits of its checked coefficient
-  index_t  [                  3:0] select_q;
-  logic    [                  3:0] eta3_q;
-  logic    [                  3:0][2*GroupBits-1:0] bits_q;
-  logic    [                  3:0] aborted_q;
-  logic    [      2*GroupBits-1:0] bits_next;
-  logic    [        BeatWidth-1:0] unmasked;
-  poly_t                           capture_poly;
-  index_t                          capture_select;
-  logic                            capture_eta3;
-  logic    [         BeatBits-1:0] capture_beat;
-  logic    [                 15:0] position      [2*GroupBits];
-  logic    [      2*GroupBits-1:0] capture_hit;
-  logic    [      2*GroupBits-1:0] capture_bit;
+  index_t [3:0] select_q;
+  logic [3:0] eta3_q;
+  logic [3:0][2*GroupBits-1:0] bits_q;
+  logic [3:0] aborted_q;
+  logic [2*GroupBits-1:0] bits_next;
+  logic [BeatWidth-1:0] unmasked;
+  poly_t capture_poly;
+  index_t capture_select;
+  logic capture_eta3;
+  logic [BeatBits-1:0] capture_beat;
+  logic [15:0] position[2*GroupBits];
+  logic [2*GroupBits-1:0] capture_hit;
+  logic [2*GroupBits-1:0] capture_bit;
 
   assign in_take  = in_valid_i && in_ready_i;
   assign unmasked = in_share0_i ^ in_share1_i;
@@ -124,16 +124,16 @@ module ond_smp_props
   end
 
   // OUTPUT SIDE
-  logic   out_take;
+  logic out_take;
   index_t out_index_q;
-  poly_t  out_poly_q;
-  poly_t  out_current;
+  poly_t out_poly_q;
+  poly_t out_current;
   logic [OutWidth:0] out_sum;
-  coef_t  out_value;
+  coef_t out_value;
 
-  assign out_take    = out_valid_i && out_ready_i;
+  assign out_take = out_valid_i && out_ready_i;
   assign out_current = out_poly_q + 1'b1;
-  assign out_sum     = {1'b0, out_share0_i} + {1'b0, out_share1_i};
+  assign out_sum = {1'b0, out_share0_i} + {1'b0, out_share1_i};
   assign out_value   = coef_t'((out_sum >= (OutWidth + 1)'(cfg_i.q)) ? out_sum - (OutWidth + 1)'(cfg_i.q) : out_sum);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,14 +153,16 @@ module ond_smp_props
   assert property (@(posedge clk_i) !rst_ni || !out_valid_i || (out_index_q < dimension(cfg_i)))
   else $error("sampler property AtMostNBeats failed");
 
-  assert property (@(posedge clk_i)
-      !rst_ni || !out_valid_i || (out_index_q != dimension(cfg_i) - 1'b1) || out_last_i)
+  assert property (@(posedge clk_i) !rst_ni || !out_valid_i || (out_index_q != dimension(
+      cfg_i
+  ) - 1'b1) || out_last_i)
   else $error("sampler property LastOnBeatN failed");
 
   // An earlier last beat is the zero closing beat of an aborted polynomial
   assert property (@(posedge clk_i)
-      !rst_ni || !out_valid_i || !out_last_i || (out_index_q == dimension(cfg_i) - 1'b1)
-      || (out_error_i && out_share0_i == '0 && out_share1_i == '0 && aborted_q[out_current]))
+      !rst_ni || !out_valid_i || !out_last_i || (out_index_q == dimension(
+      cfg_i
+  ) - 1'b1) || (out_error_i && out_share0_i == '0 && out_share1_i == '0 && aborted_q[out_current]))
   else $error("sampler property EarlyLastIsAbort failed");
 
   // Output polynomials follow input packets, at most two in flight
@@ -177,7 +179,9 @@ module ond_smp_props
   assert property (@(posedge clk_i)
       !rst_ni || !out_valid_i || out_error_i || (out_index_q != select_q[out_current])
       || (out_share0_i < OutWidth'(cfg_i.q) && out_share1_i < OutWidth'(cfg_i.q)
-          && out_value == expected(bits_q[out_current], eta3_q[out_current], cfg_i.q)))
+          && out_value == expected(
+      bits_q[out_current], eta3_q[out_current], cfg_i.q
+  )))
   else $error("sampler property CoefficientInPlace failed");
 `endif
 
@@ -187,7 +191,7 @@ module ond_smp_props
   else $error("sampler property SharesInRange failed");
 
   // An offered beat stays, unchanged, until it is taken
-  logic       held_q;
+  logic                  held_q;
   logic [2*OutWidth+1:0] held_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
