@@ -366,7 +366,11 @@ stage of the pipeline. The tests are:
   the combinational fan-in of the cell's data input
   (``dv/sampler/leak/probes.py``). Every pair of bits of a probe is tested
   through its centred product, and a probe of at most eight varying bits is
-  also tested as a whole tuple, with one test per tuple value.
+  also tested as a whole tuple, with one test per tuple value. A wider probe
+  is tested as a tuple of the lowest varying bit of each share or mask
+  register in it (names ending in ``_s0_q`` or ``_s1_q``, or holding
+  ``fresh`` or ``mask``), because two arithmetic shares mod an odd q and
+  their mask relate through their low bits, which no pair of bits shows.
 
 The register file, the mask generator and the uniform source get no probe of
 their own, because they hold public configuration or randomness that never
