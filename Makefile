@@ -485,13 +485,14 @@ sampler-leak: $(LEAK_DIR)/$(call leak_field,$(LEAK_SHORT),1).txt
 sampler-leak-full: $(foreach run,$(LEAK_FULL),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
 
 # SAMPLER FORMAL
-# Bounded proof of the sampler's stream properties at n = 16, with the mask
-# generator's keystream left free (depth in formal/sampler/sampler.sby), and
-# its cover points
+# Bounded proofs of the sampler's stream properties at n = 16, with the mask
+# generator's keystream valid left free (depths in formal/sampler/sampler.sby),
+# and their cover points
 .PHONY: sampler-formal
 
 sampler-formal:
-	sby -f -d $(BUILD_DIR)/formal/sampler_bmc formal/sampler/sampler.sby bmc
+	sby -f -d $(BUILD_DIR)/formal/sampler_counts formal/sampler/sampler.sby counts
+	sby -f -d $(BUILD_DIR)/formal/sampler_data formal/sampler/sampler.sby data
 	sby -f -d $(BUILD_DIR)/formal/sampler_cover formal/sampler/sampler.sby cover
 
 clean:
