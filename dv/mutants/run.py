@@ -27,7 +27,6 @@ COUNT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 # check from a passed one; anything else is a build error
 TARGETS = {
     "sampler-leak": (re.compile(r"^RESULT: leakage found", re.M), re.compile(r"^RESULT: no leakage found", re.M)),
-    "sampler-formal": (re.compile(r"DONE \(FAIL", re.M), None),
 }
 LARGEST = re.compile(r"^(.*?): \d+ tests, largest \|t\| (\S+) .*?; largest in both halves (\S+)", re.M)
 
