@@ -443,11 +443,10 @@ two polynomials ended at the output              61
 beat n of a polynomial taken without an error    67
 ===============================================  =====
 
-Both bounds were reached by runs of the same script at a larger depth, which
-we stopped after these steps because each further step took several minutes.
-The bounds therefore cover ABORT, the closing beats and the first
-coefficients of a polynomial, but not a polynomial that runs to its beat n,
-nor two polynomials in flight. Those cases are covered in simulation only, by
+All three tasks pass, in about four minutes each. Deeper runs were stopped
+because each further step took several minutes. The bounds therefore cover
+ABORT, the closing beats and the first coefficients of a polynomial, but not
+a polynomial that runs to its beat n, nor two polynomials in flight. Those cases are covered in simulation only, by
 the same properties bound into the top-level testbench through
 ``formal/sampler/sampler_props.f``. There the checked index moves on by five
 with every polynomial.
