@@ -278,10 +278,6 @@ std::vector<Probe> read_probes(const std::string &path, const Observer &observer
 constexpr int NumGroups = 4;
 inline int group_of(int klass, int half) { return klass * 2 + half; }
 
-struct Welch {
-  double t = 0.0;
-};
-
 double welch(double mean0, double var0, double n0, double mean1, double var1, double n1) {
   const double spread = var0 / n0 + var1 / n1;
   if (spread <= 0.0) return mean0 == mean1 ? 0.0 : (mean0 > mean1 ? INFINITY : -INFINITY);
