@@ -1,0 +1,249 @@
+// Boolean to arithmetic conversion of y and the weighted sums mod q
+module ond_smp_b2a
+  import ond_smp_pkg::*;
+(
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 advance_i,
+    input  logic                 flush_i,
+    input  smp_cfg_t             cfg_i,
+    input  smp_ctrl_t            ctrl_i,
+    output smp_ctrl_t            ctrl_o,
+    input  logic [  SumBits-1:0] y0_i,
+    input  logic [  SumBits-1:0] y1_i,
+    input  coef_t [NumLanes-1:0] r_i,
+    output coef_t                c0_o,
+    output coef_t                c1_o
+);
+
+  `include "ond_assert.svh"
+
+  localparam int unsigned NumStages = 6;
+  localparam int unsigned WideWidth = CoefWidth + 2;
+  localparam coef_t Offset = coef_t'(3);
+
+  typedef logic [WideWidth-1:0] wide_t;
+
+  // MODULAR HELPERS
+  // Each is one adder or a pair of adders side by side, then a select, so
+  // every stage holds at most one add and compare.
+  function automatic coef_t mod_add(coef_t x, coef_t y, coef_t q);
+    coef_t sum;
+    wide_t over;
+    sum  = x + y;
+    over = wide_t'(x) + wide_t'(y) - wide_t'(q);
+    return over[WideWidth-1] ? sum : coef_t'(over);
+  endfunction
+
+  function automatic coef_t mod_double(coef_t x, coef_t q);
+    wide_t over;
+    over = {x, 1'b0} - wide_t'(q);
+    return over[WideWidth-1] ? coef_t'({x, 1'b0}) : coef_t'(over);
+  endfunction
+
+  // (bit - x) mod q for a bit and x in [0, q)
+  function automatic coef_t bit_minus(logic value, coef_t x, coef_t q);
+    if (x == '0 || (x == coef_t'(1) && value)) begin
+      return coef_t'(value) - x;
+    end
+    return q - x + coef_t'(value);
+  endfunction
+
+  smp_ctrl_t [NumStages-1:0] ctrl_q;
+  logic      [NumStages-1:0] load;
+
+  // STAGE CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q <= '0;
+    end else if (flush_i) begin
+      ctrl_q <= '0;
+    end else if (advance_i) begin
+      ctrl_q <= {ctrl_q[NumStages-2:0], ctrl_i};
+    end
+  end
+
+  assign load[0] = ctrl_i.valid && !ctrl_i.zero;
+  for (genvar stage = 1; stage < NumStages; stage++) begin : gen_load
+    assign load[stage] = ctrl_q[stage-1].valid && !ctrl_q[stage-1].zero;
+  end
+
+  assign ctrl_o = ctrl_q[NumStages-1];
+
+  // MASKS AND BITS
+  logic  [SumBits-1:0]  bit_s0_q;
+  logic  [SumBits-1:0]  bit_s1_q;
+  coef_t [NumLanes-1:0] mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bit_s0_q <= '0;
+      bit_s1_q <= '0;
+      mask_q   <= '0;
+    end else if (flush_i) begin
+      bit_s0_q <= '0;
+      bit_s1_q <= '0;
+      mask_q   <= '0;
+    end else if (advance_i) begin
+      bit_s0_q <= load[0] ? y0_i : '0;
+      bit_s1_q <= load[0] ? y1_i : '0;
+      mask_q   <= load[0] ? r_i : '0;
+    end
+  end
+
+  // Z IN SHARE 1
+  // z = (b1 - r) mod q is registered before it meets b0.
+  coef_t [NumLanes-1:0] z_s1_q;
+  logic  [SumBits-1:0]  bit2_s0_q;
+  coef_t [NumLanes-1:0] mask2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      z_s1_q    <= '0;
+      bit2_s0_q <= '0;
+      mask2_q   <= '0;
+    end else if (flush_i) begin
+      z_s1_q    <= '0;
+      bit2_s0_q <= '0;
+      mask2_q   <= '0;
+    end else if (advance_i) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        z_s1_q[lane] <= load[1] ? bit_minus(bit_s1_q[lane], mask_q[lane], cfg_i.q) : '0;
+      end
+      bit2_s0_q <= load[1] ? bit_s0_q : '0;
+      mask2_q   <= load[1] ? mask_q : '0;
+    end
+  end
+
+  // ARITHMETIC SHARES OF EACH BIT
+  // A0 = b0 ? 1 - z : z and A1 = b0 ? q - r : r, all mod q
+  coef_t [NumLanes-1:0] arith_s0_q;
+  coef_t [NumLanes-1:0] arith_s1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arith_s0_q <= '0;
+      arith_s1_q <= '0;
+    end else if (flush_i) begin
+      arith_s0_q <= '0;
+      arith_s1_q <= '0;
+    end else if (advance_i) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (!load[2]) begin
+          arith_s0_q[lane] <= '0;
+          arith_s1_q[lane] <= '0;
+        end else if (bit2_s0_q[lane]) begin
+          arith_s0_q[lane] <= bit_minus(1'b1, z_s1_q[lane], cfg_i.q);
+          arith_s1_q[lane] <= bit_minus(1'b0, mask2_q[lane], cfg_i.q);
+        end else begin
+          arith_s0_q[lane] <= z_s1_q[lane];
+          arith_s1_q[lane] <= mask2_q[lane];
+        end
+      end
+    end
+  end
+
+  // WEIGHTED SUMS
+  // c0 = A0_0 - 3 + 2 A0_1 + 4 A0_2 and c1 = A1_0 + 2 A1_1 + 4 A1_2, mod q
+  coef_t low_s0_q;
+  coef_t low_s1_q;
+  coef_t twice_s0_q;
+  coef_t twice_s1_q;
+  coef_t four_p1_s0_q;
+  coef_t four_p1_s1_q;
+  coef_t wrap_offset_q;
+  coef_t offset_low;
+
+  // q - 3 is held in a register so that it adds no carry chain in series.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrap_offset_q <= '0;
+    end else begin
+      wrap_offset_q <= cfg_i.q - Offset;
+    end
+  end
+
+  always_comb begin
+    wide_t below;
+    below = wide_t'(arith_s0_q[0]) - wide_t'(Offset);
+    offset_low = below[WideWidth-1] ? coef_t'(wide_t'(arith_s0_q[0]) + wide_t'(wrap_offset_q))
+                                    : coef_t'(below);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_s0_q     <= '0;
+      low_s1_q     <= '0;
+      twice_s0_q   <= '0;
+      twice_s1_q   <= '0;
+      four_p1_s0_q <= '0;
+      four_p1_s1_q <= '0;
+    end else if (flush_i) begin
+      low_s0_q     <= '0;
+      low_s1_q     <= '0;
+      twice_s0_q   <= '0;
+      twice_s1_q   <= '0;
+      four_p1_s0_q <= '0;
+      four_p1_s1_q <= '0;
+    end else if (advance_i) begin
+      low_s0_q     <= load[3] ? offset_low : '0;
+      low_s1_q     <= load[3] ? arith_s1_q[0] : '0;
+      twice_s0_q   <= load[3] ? mod_double(arith_s0_q[1], cfg_i.q) : '0;
+      twice_s1_q   <= load[3] ? mod_double(arith_s1_q[1], cfg_i.q) : '0;
+      four_p1_s0_q <= load[3] ? mod_double(arith_s0_q[2], cfg_i.q) : '0;
+      four_p1_s1_q <= load[3] ? mod_double(arith_s1_q[2], cfg_i.q) : '0;
+    end
+  end
+
+  coef_t partial_s0_q;
+  coef_t partial_s1_q;
+  coef_t four_s0_q;
+  coef_t four_s1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_s0_q <= '0;
+      partial_s1_q <= '0;
+      four_s0_q    <= '0;
+      four_s1_q    <= '0;
+    end else if (flush_i) begin
+      partial_s0_q <= '0;
+      partial_s1_q <= '0;
+      four_s0_q    <= '0;
+      four_s1_q    <= '0;
+    end else if (advance_i) begin
+      partial_s0_q <= load[4] ? mod_add(low_s0_q, twice_s0_q, cfg_i.q) : '0;
+      partial_s1_q <= load[4] ? mod_add(low_s1_q, twice_s1_q, cfg_i.q) : '0;
+      four_s0_q    <= load[4] ? mod_double(four_p1_s0_q, cfg_i.q) : '0;
+      four_s1_q    <= load[4] ? mod_double(four_p1_s1_q, cfg_i.q) : '0;
+    end
+  end
+
+  coef_t sum_s0_q;
+  coef_t sum_s1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_s0_q <= '0;
+      sum_s1_q <= '0;
+    end else if (flush_i) begin
+      sum_s0_q <= '0;
+      sum_s1_q <= '0;
+    end else if (advance_i) begin
+      sum_s0_q <= load[5] ? mod_add(partial_s0_q, four_s0_q, cfg_i.q) : '0;
+      sum_s1_q <= load[5] ? mod_add(partial_s1_q, four_s1_q, cfg_i.q) : '0;
+    end
+  end
+
+  assign c0_o = sum_s0_q;
+  assign c1_o = sum_s1_q;
+
+  `OND_ASSERT_KNOWN(B2aCtrlKnown, 1'b1, ctrl_q)
+  `OND_ASSERT_KNOWN(B2aMaskKnown, advance_i && load[0], r_i)
+  `OND_ASSERT(B2aMaskInRange, advance_i && load[0] |->
+              r_i[0] < cfg_i.q && r_i[1] < cfg_i.q && r_i[2] < cfg_i.q)
+  `OND_ASSERT(B2aShare0InRange, ctrl_o.valid |-> c0_o < cfg_i.q)
+  `OND_ASSERT(B2aShare1InRange, ctrl_o.valid |-> c1_o < cfg_i.q)
+  `OND_ASSERT(B2aEmptyIsZero, !(ctrl_o.valid && !ctrl_o.zero) |-> c0_o == '0 && c1_o == '0)
+
+endmodule
