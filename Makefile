@@ -425,3 +425,26 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 FORCE:
+
+# SAMPLER RTL
+SAMPLER_TOP       := ond_smp_top
+SAMPLER_LIST      := rtl/ond_sampler.f
+SAMPLER_SYNTH_DIR := $(BUILD_DIR)/sampler/synth
+
+.PHONY: sampler-lint sampler-elab sampler-synth
+
+sampler-lint:
+	verilator --lint-only -Wall rtl/lint.vlt rtl/lint_sampler.vlt -F $(SAMPLER_LIST) --top-module $(SAMPLER_TOP)
+	slang -F $(SAMPLER_LIST) --top $(SAMPLER_TOP)
+
+# The elaboration check names the engine's top, so the sampler swaps its own in.
+sampler-elab:
+	$(subst --top ond_top,--top $(SAMPLER_TOP),$(ELAB)) -F $(SAMPLER_LIST)
+
+sampler-synth:
+	@mkdir -p $(SAMPLER_SYNTH_DIR)
+	$(SYNTH) $(SYNTH_SCRIPT) $(SAMPLER_TOP) $(SAMPLER_LIST) syn/ond_top.sdc \
+	  $(SAMPLER_SYNTH_DIR) $(ASAP7_PLATFORM) > $(SAMPLER_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(SAMPLER_SYNTH_DIR)/synth.log; exit 1; }
+	@$(SYNTH_SUMMARY) $(SAMPLER_SYNTH_DIR)/synth.log
+	@cat $(SAMPLER_SYNTH_DIR)/results.rpt
