@@ -431,6 +431,14 @@ SAMPLER_TOP       := ond_smp_top
 SAMPLER_LIST      := rtl/ond_sampler.f
 SAMPLER_SYNTH_DIR := $(BUILD_DIR)/sampler/synth
 
+# instance:module of every sampler unit kept as its own level
+SAMPLER_UNITS := u_regs:ond_smp_regs \
+                 u_prng:ond_smp_prng \
+                 u_uniform:ond_smp_uniform \
+                 u_unpack:ond_smp_unpack \
+                 u_popcount:ond_smp_popcount \
+                 u_b2a:ond_smp_b2a
+
 .PHONY: sampler-lint sampler-elab sampler-synth
 
 sampler-lint:
@@ -444,7 +452,7 @@ sampler-elab:
 sampler-synth:
 	@mkdir -p $(SAMPLER_SYNTH_DIR)
 	$(SYNTH) $(SYNTH_SCRIPT) $(SAMPLER_TOP) $(SAMPLER_LIST) syn/ond_top.sdc \
-	  $(SAMPLER_SYNTH_DIR) $(ASAP7_PLATFORM) > $(SAMPLER_SYNTH_DIR)/synth.log 2>&1 \
+	  $(SAMPLER_SYNTH_DIR) $(ASAP7_PLATFORM) $(SAMPLER_UNITS) > $(SAMPLER_SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -20 $(SAMPLER_SYNTH_DIR)/synth.log; exit 1; }
 	@$(SYNTH_SUMMARY) $(SAMPLER_SYNTH_DIR)/synth.log
 	@cat $(SAMPLER_SYNTH_DIR)/results.rpt

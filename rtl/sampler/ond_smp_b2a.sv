@@ -24,29 +24,61 @@ module ond_smp_b2a
 
   typedef logic [WideWidth-1:0] wide_t;
 
+  // ADDERS
+  // Parallel-prefix carries, because a ripple adder of this width and its
+  // select do not fit one cycle.
+  function automatic wide_t prefix_add(wide_t lhs, wide_t rhs, logic carry_in);
+    wide_t generate_bits;
+    wide_t propagate_bits;
+    wide_t carries;
+    generate_bits = lhs & rhs;
+    propagate_bits = lhs ^ rhs;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int unsigned distance = 1; distance < WideWidth; distance *= 2) begin
+      for (int unsigned index = WideWidth - 1; index >= distance; index--) begin
+        generate_bits[index] = generate_bits[index] |
+                               (propagate_bits[index] & generate_bits[index-distance]);
+        propagate_bits[index] = propagate_bits[index] & propagate_bits[index-distance];
+      end
+    end
+    carries = {generate_bits[WideWidth-2:0], carry_in};
+    return lhs ^ rhs ^ carries;
+  endfunction
+
+  // first + second + third + carry_in, through one carry-save level
+  function automatic wide_t prefix_add3(wide_t first, wide_t second, wide_t third, logic carry_in);
+    wide_t sum_bits;
+    wide_t carry_bits;
+    sum_bits   = first ^ second ^ third;
+    carry_bits = (first & second) | (first & third) | (second & third);
+    return prefix_add(sum_bits, carry_bits << 1, carry_in);
+  endfunction
+
   // MODULAR HELPERS
-  // Each is one adder or a pair of adders side by side, then a select, so
-  // every stage holds at most one add and compare.
-  function automatic coef_t mod_add(coef_t x, coef_t y, coef_t q);
+  // The sum and the sum less q are formed side by side, then one is
+  // selected, so every stage holds at most one add and compare.
+  function automatic coef_t mod_add(coef_t x, coef_t y, wide_t neg_q);
     coef_t sum;
     wide_t over;
-    sum  = x + y;
-    over = wide_t'(x) + wide_t'(y) - wide_t'(q);
+    sum  = coef_t'(prefix_add(wide_t'(x), wide_t'(y), 1'b0));
+    over = prefix_add3(wide_t'(x), wide_t'(y), neg_q, 1'b0);
     return over[WideWidth-1] ? sum : coef_t'(over);
   endfunction
 
-  function automatic coef_t mod_double(coef_t x, coef_t q);
+  function automatic coef_t mod_double(coef_t x, wide_t neg_q);
     wide_t over;
-    over = {x, 1'b0} - wide_t'(q);
+    over = prefix_add(wide_t'({x, 1'b0}), neg_q, 1'b0);
     return over[WideWidth-1] ? coef_t'({x, 1'b0}) : coef_t'(over);
   endfunction
 
   // (bit - x) mod q for a bit and x in [0, q)
   function automatic coef_t bit_minus(logic value, coef_t x, coef_t q);
+    coef_t wrapped;
+    wrapped = coef_t'(prefix_add3(wide_t'(q), ~wide_t'(x), wide_t'(value), 1'b1));
     if (x == '0 || (x == coef_t'(1) && value)) begin
-      return coef_t'(value) - x;
+      return coef_t'(value && x == '0);
     end
-    return q - x + coef_t'(value);
+    return wrapped;
   endfunction
 
   smp_ctrl_t [NumStages-1:0] ctrl_q;
@@ -69,6 +101,33 @@ module ond_smp_b2a
   end
 
   assign ctrl_o = ctrl_q[NumStages-1];
+
+  // MODULUS COPIES
+  // q and -q are held in a few copies, each driving one stage and share, to
+  // keep the fan-out of every copy low. Synthesis keeps registers named
+  // copy apart.
+  localparam int unsigned CopyZ = 0;
+  localparam int unsigned CopyArith0 = 1;
+  localparam int unsigned CopyArith1 = 2;
+  localparam int unsigned NumModulusCopies = 3;
+  localparam int unsigned CopyDouble0 = 0;
+  localparam int unsigned CopyDouble1 = 1;
+  localparam int unsigned CopySum0 = 2;
+  localparam int unsigned CopySum1 = 3;
+  localparam int unsigned NumNegativeCopies = 4;
+
+  coef_t [NumModulusCopies-1:0]  modulus_copy_q;
+  wide_t [NumNegativeCopies-1:0] negative_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      modulus_copy_q  <= '0;
+      negative_copy_q <= '0;
+    end else begin
+      modulus_copy_q  <= {NumModulusCopies{cfg_i.q}};
+      negative_copy_q <= {NumNegativeCopies{-wide_t'(cfg_i.q)}};
+    end
+  end
 
   // MASKS AND BITS
   logic  [SumBits-1:0]  bit_s0_q;
@@ -108,7 +167,7 @@ module ond_smp_b2a
       mask2_q   <= '0;
     end else if (advance_i) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        z_s1_q[lane] <= load[1] ? bit_minus(bit_s1_q[lane], mask_q[lane], cfg_i.q) : '0;
+        z_s1_q[lane] <= load[1] ? bit_minus(bit_s1_q[lane], mask_q[lane], modulus_copy_q[CopyZ]) : '0;
       end
       bit2_s0_q <= load[1] ? bit_s0_q : '0;
       mask2_q   <= load[1] ? mask_q : '0;
@@ -133,8 +192,8 @@ module ond_smp_b2a
           arith_s0_q[lane] <= '0;
           arith_s1_q[lane] <= '0;
         end else if (bit2_s0_q[lane]) begin
-          arith_s0_q[lane] <= bit_minus(1'b1, z_s1_q[lane], cfg_i.q);
-          arith_s1_q[lane] <= bit_minus(1'b0, mask2_q[lane], cfg_i.q);
+          arith_s0_q[lane] <= bit_minus(1'b1, z_s1_q[lane], modulus_copy_q[CopyArith0]);
+          arith_s1_q[lane] <= bit_minus(1'b0, mask2_q[lane], modulus_copy_q[CopyArith1]);
         end else begin
           arith_s0_q[lane] <= z_s1_q[lane];
           arith_s1_q[lane] <= mask2_q[lane];
@@ -165,9 +224,9 @@ module ond_smp_b2a
 
   always_comb begin
     wide_t below;
-    below = wide_t'(arith_s0_q[0]) - wide_t'(Offset);
-    offset_low = below[WideWidth-1] ? coef_t'(wide_t'(arith_s0_q[0]) + wide_t'(wrap_offset_q))
-                                    : coef_t'(below);
+    below = prefix_add(wide_t'(arith_s0_q[0]), ~wide_t'(Offset), 1'b1);
+    offset_low = below[WideWidth-1] ?
+        coef_t'(prefix_add(wide_t'(arith_s0_q[0]), wide_t'(wrap_offset_q), 1'b0)) : coef_t'(below);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,10 +247,10 @@ module ond_smp_b2a
     end else if (advance_i) begin
       low_s0_q     <= load[3] ? offset_low : '0;
       low_s1_q     <= load[3] ? arith_s1_q[0] : '0;
-      twice_s0_q   <= load[3] ? mod_double(arith_s0_q[1], cfg_i.q) : '0;
-      twice_s1_q   <= load[3] ? mod_double(arith_s1_q[1], cfg_i.q) : '0;
-      four_p1_s0_q <= load[3] ? mod_double(arith_s0_q[2], cfg_i.q) : '0;
-      four_p1_s1_q <= load[3] ? mod_double(arith_s1_q[2], cfg_i.q) : '0;
+      twice_s0_q   <= load[3] ? mod_double(arith_s0_q[1], negative_copy_q[CopyDouble0]) : '0;
+      twice_s1_q   <= load[3] ? mod_double(arith_s1_q[1], negative_copy_q[CopyDouble1]) : '0;
+      four_p1_s0_q <= load[3] ? mod_double(arith_s0_q[2], negative_copy_q[CopyDouble0]) : '0;
+      four_p1_s1_q <= load[3] ? mod_double(arith_s1_q[2], negative_copy_q[CopyDouble1]) : '0;
     end
   end
 
@@ -212,10 +271,10 @@ module ond_smp_b2a
       four_s0_q    <= '0;
       four_s1_q    <= '0;
     end else if (advance_i) begin
-      partial_s0_q <= load[4] ? mod_add(low_s0_q, twice_s0_q, cfg_i.q) : '0;
-      partial_s1_q <= load[4] ? mod_add(low_s1_q, twice_s1_q, cfg_i.q) : '0;
-      four_s0_q    <= load[4] ? mod_double(four_p1_s0_q, cfg_i.q) : '0;
-      four_s1_q    <= load[4] ? mod_double(four_p1_s1_q, cfg_i.q) : '0;
+      partial_s0_q <= load[4] ? mod_add(low_s0_q, twice_s0_q, negative_copy_q[CopySum0]) : '0;
+      partial_s1_q <= load[4] ? mod_add(low_s1_q, twice_s1_q, negative_copy_q[CopySum1]) : '0;
+      four_s0_q    <= load[4] ? mod_double(four_p1_s0_q, negative_copy_q[CopySum0]) : '0;
+      four_s1_q    <= load[4] ? mod_double(four_p1_s1_q, negative_copy_q[CopySum1]) : '0;
     end
   end
 
@@ -230,8 +289,8 @@ module ond_smp_b2a
       sum_s0_q <= '0;
       sum_s1_q <= '0;
     end else if (advance_i) begin
-      sum_s0_q <= load[5] ? mod_add(partial_s0_q, four_s0_q, cfg_i.q) : '0;
-      sum_s1_q <= load[5] ? mod_add(partial_s1_q, four_s1_q, cfg_i.q) : '0;
+      sum_s0_q <= load[5] ? mod_add(partial_s0_q, four_s0_q, negative_copy_q[CopySum0]) : '0;
+      sum_s1_q <= load[5] ? mod_add(partial_s1_q, four_s1_q, negative_copy_q[CopySum1]) : '0;
     end
   end
 

@@ -122,7 +122,14 @@ module ond_smp_top
   logic       [     FreshBits-1:0] fresh;
   logic                            filled;
 
-  assign idle_disabled = !enable && !busy && !start && !start_q;
+  // Registered, to keep the status logic off the randomness valid path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_disabled <= 1'b1;
+    end else begin
+      idle_disabled <= !enable && !busy && !start;
+    end
+  end
 
   ond_smp_prng u_prng (
       .clk_i          (clk_i),
