@@ -199,13 +199,22 @@ module ond_smp_top
   assign r_pop        = {NumLanes{advance && r_needed}};
 
   // DATAPATH
+  // A packet starts only while its tag is free, so at most two polynomials
+  // are open. At n of 256 and up a tag is always free by then; at the small
+  // sizes of the formal proofs this can hold a start back.
+  logic       start_allowed;
+  logic [1:0] open_q;
+  logic       start_tag_q;
+
+  assign start_allowed = enable && ready_q && !open_q[start_tag_q];
+
   ond_smp_unpack #(
       .MinLogDim(MinLogDim)
   ) u_unpack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_q),
-      .start_allowed_i(enable && ready_q),
+      .start_allowed_i(start_allowed),
       .abort_i        (abort),
       .in_valid_i     (in_valid_i),
       .in_ready_o     (in_ready_o),
@@ -253,8 +262,6 @@ module ond_smp_top
   // A polynomial is open from its first input beat until its beat with
   // out_last_o is taken. Tags alternate, so two open polynomials never share
   // one, and the oldest open tag is the one expected next at the output.
-  logic [1:0] open_q;
-  logic       start_tag_q;
   logic       out_tag_q;
   logic       pop;
   logic       pop_last;
