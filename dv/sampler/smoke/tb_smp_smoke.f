@@ -1,0 +1,2 @@
+-F ../../../rtl/ond_sampler.f
+tb_smp_smoke.sv

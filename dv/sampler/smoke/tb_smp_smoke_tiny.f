@@ -1,0 +1,2 @@
+-F tb_smp_smoke.f
+tb_smp_smoke_tiny.sv
