@@ -225,6 +225,99 @@ length of q. The candidate is accepted when x < m*q, with
 m = floor(2^(k+2) / q) in 4 to 7, and reduced by conditional subtraction of 4q,
 2q and q. Each lane takes two candidates a cycle.
 
+Pipeline
+--------
+
+Every register stage below holds one coefficient and its ``smp_ctrl_t``. All
+stages load on one enable (``advance``) and hold while it is low. A stage
+whose control word is not valid, or marks a zero beat, loads zero into its
+share registers.
+
+=====  ===================  ===============================================================
+stage  unit                 registers
+=====  ===================  ===============================================================
+1      unpacker             gearbox of each share (``buf_s0_q``, ``buf_s1_q``, up to 68 bits)
+2      unpacker             the coefficient's a and b bits (``group_s0_q``, ``group_s1_q``)
+3      masked adder         five gadgets: the carries of the two full adders and the
+                            product of their sums, bit 0 of y
+4      masked adder         gadget c_a c_b, the refreshed g, c_a ^ c_b
+5      masked adder         gadget g (c_a ^ c_b), bit 1 of y, the weight-4 partial
+6      converter            y of each share, the three masks r (``mask_q``)
+7      converter            z in share 1 (``z_s1_q``), b0 and r delayed
+8      converter            A0 and A1 of each bit (``arith_s0_q``, ``arith_s1_q``)
+9      converter            A0_0 - 3 and A1_0, twice A_1, twice A_2
+10     converter            A_0 + 2 A_1, four A_2
+11     converter            c0 and c1 (``sum_s0_q``, ``sum_s1_q``)
+12     top                  two-entry output buffer per share (``out_s0_q``, ``out_s1_q``)
+=====  ===================  ===============================================================
+
+A coefficient leaves on ``out_valid_o`` 12 cycles after the cycle in which its
+packet's first beat is taken, with the output ready. The unpacker gives one
+coefficient a cycle. It takes the next beat of a packet in the same cycle in
+which it gives the coefficient that leaves fewer than 2*eta bits behind, and
+the first beat of the next packet in the cycle in which it gives the last
+coefficient of the current one, so polynomials follow each other without a gap.
+
+The pipeline waits in two cases:
+
+* The output buffer holds two beats. This is judged from the buffer's own
+  registers, so ``out_ready_i`` never reaches the enable in the same cycle.
+  With ``out_ready_i`` high in every cycle the buffer holds at most one beat
+  and the pipeline never waits on it.
+* Stage 2 holds a coefficient and the eight fresh bits are not there, or
+  stage 5 holds a coefficient and not all three masks are there. Zero beats
+  take no randomness.
+
+Within a packet, ``in_ready_o`` is high only when fewer than 2*eta bits will
+be left in the gearbox at the end of the cycle. The unpacker never takes a first beat while ENABLE or READY is clear, while input beats
+are being dropped, or while the polynomial tag it would use still belongs to
+an open polynomial. A polynomial is open from its first beat until its beat
+with ``out_last_o`` is taken. Tags alternate, so at most two polynomials are
+open. At n of 256 and more a tag is always free by the time it is needed.
+
+Randomness control
+------------------
+
+The top holds its own copy of the configuration, taken when ENABLE is
+accepted, because a polynomial may still run after ENABLE is cleared.
+
+* The uniform source is flushed when ENABLE is accepted, and held flushed
+  while ENABLE is clear and the block is idle.
+* The mask generator is held cleared while ENABLE is clear and the block is
+  idle. It is reseeded one cycle after ENABLE is accepted and again when the
+  first beat of every packet is taken.
+* ``STATUS.READY`` is set once the uniform source reports its FIFOs filled
+  after the last start, and cleared with ENABLE.
+
+ABORT sequence
+--------------
+
+In the cycle of the ABORT pulse:
+
+* Stages 2 to 11 are emptied and zeroed, and the unpacker clears its gearbox
+  and counters. If the current input packet has not ended, the unpacker
+  switches to dropping beats up to and including ``in_last_i``.
+* The output buffer keeps its head entry if it holds one and it is not taken
+  in that cycle, since that beat is already offered. The second entry is
+  dropped and zeroed.
+* The top counts the open polynomials, less the one whose beat n is the kept
+  head entry, and queues one closing beat for each, oldest first. A closing
+  beat has zero shares, ``out_last_o`` and ``out_error_o`` (error ABORT).
+
+The closing beats enter the output buffer as it has room. No packet can start
+while they are queued, because ENABLE is clear and the block is busy. A second
+ABORT before they are all taken recounts the open polynomials and queues
+their closing beats again, so none is lost or doubled.
+
+Small ring dimensions
+---------------------
+
+The top has one parameter, ``MinLogDim`` (default 8). The ring dimension is
+n = 2^(MinLogDim + LOG2N - 8), so the registers and their check are unchanged.
+The formal proofs run the whole top at ``MinLogDim`` 2 or 3 (n of 4 or 8 at
+LOG2N 8). A packet then has ceil(2*eta*n/64) beats, which is one beat at these
+sizes, and the unused bits of its last beat are dropped.
+
 Masking rules
 -------------
 
@@ -315,11 +408,12 @@ port                    dir    description
 port                    dir    description
 ======================  =====  ========================================================
 ``advance_i``           in     pipeline enable
+``flush_i``             in     ABORT: every stage is emptied and zeroed
 ``ctrl_i``, ``ctrl_o``  --     control in and out
 ``group0_i``            in     share 0 of a and b
 ``group1_i``            in     share 1 of a and b
-``fresh_i[7:0]``        in     fresh bits, taken when ``ctrl_i`` is valid and the
-                               pipeline advances
+``fresh_i[7:0]``        in     fresh bits, taken when ``ctrl_i`` is valid, is not a
+                               zero beat, and the pipeline advances
 ``y0_o[2:0]``           out    y, share 0
 ``y1_o[2:0]``           out    y, share 1
 ======================  =====  ========================================================
@@ -330,12 +424,13 @@ port                    dir    description
 port                    dir    description
 ======================  =====  ========================================================
 ``advance_i``           in     pipeline enable
+``flush_i``             in     ABORT: every stage is emptied and zeroed
 ``cfg_i``               in     ``smp_cfg_t`` (q)
 ``ctrl_i``, ``ctrl_o``  --     control in and out
 ``y0_i[2:0]``           in     y, share 0
 ``y1_i[2:0]``           in     y, share 1
 ``r_i[2:0]``            in     one value uniform mod q per lane, taken when ``ctrl_i``
-                               is valid and the pipeline advances
+                               is valid, is not a zero beat, and the pipeline advances
 ``c0_o``                out    ``coef_t``, share 0
 ``c1_o``                out    ``coef_t``, share 1
 ======================  =====  ========================================================
