@@ -281,8 +281,9 @@ Randomness control
 The top holds its own copy of the configuration, taken when ENABLE is
 accepted, because a polynomial may still run after ENABLE is cleared.
 
-* The uniform source is flushed when ENABLE is accepted, and held flushed
-  while ENABLE is clear and the block is idle.
+* The uniform source is flushed in the cycle ENABLE is accepted and the
+  next, in which the held configuration changes, and held flushed while
+  ENABLE is clear and the block is idle.
 * The mask generator is held cleared while ENABLE is clear and the block is
   idle. It is reseeded one cycle after ENABLE is accepted and again when the
   first beat of every packet is taken.

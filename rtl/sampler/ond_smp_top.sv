@@ -144,10 +144,12 @@ module ond_smp_top
       .stream_o       (stream)
   );
 
+  // The flush lasts into the cycle after the start, in which the held
+  // configuration changes, so that no candidate is judged against the old q.
   ond_smp_uniform u_uniform (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       (start || idle_disabled),
+      .flush_i       (start || start_q || idle_disabled),
       .cfg_i         (cfg_q),
       .stream_valid_i(stream_valid),
       .stream_ready_o(stream_ready),
