@@ -101,6 +101,8 @@ module tb_smp_smoke #(
   int unsigned     beats_seen;
   bit              ready_random;
   bit              hold_output;
+  bit              hold_on_last;
+  bit              entropy_random;
   int unsigned     ready_percent;
 
   task automatic fail(string text);
@@ -235,8 +237,9 @@ module tb_smp_smoke #(
   end
 
   always @(negedge clk) begin
+    if (hold_on_last && out_valid && out_last) hold_output = 1'b1;
     out_ready     <= !hold_output && (!ready_random || ($urandom_range(99) < ready_percent));
-    entropy_valid <= 1'b1;
+    entropy_valid <= !entropy_random || $urandom_range(1);
     entropy_data  <= $urandom;
   end
 
@@ -287,6 +290,8 @@ module tb_smp_smoke #(
     cycle = 0;
     ready_random = 0;
     hold_output = 0;
+    hold_on_last = 0;
+    entropy_random = 0;
     ready_percent = 100;
     rst_n = 1'b0;
     {awaddr, awvalid, wdata, wstrb, wvalid, bready, araddr, arvalid, rready} = '0;
@@ -326,10 +331,26 @@ module tb_smp_smoke #(
       check_count(8'h18, 2);
       disable_block();
 
-      // ABORT with two polynomials open and the output held
-      abort_two_open();
+      // ABORT cases, with the output held
+      abort_case(AbortTwoOpen);
       check_count(8'h18, 4);
+      abort_case(AbortHeadLast);
+      check_count(8'h18, 5);
+      abort_case(AbortTailOnly);
+      check_count(8'h18, 6);
+      abort_case(AbortWhileLong);
+      check_count(8'h18, 7);
+      abort_case(AbortTwice);
+      check_count(8'h18, 9);
+
+      // Entropy port valid in half the cycles, output ready in most
+      entropy_random = 1;
+      ready_random = 1;
+      ready_percent = 90;
+      back_to_back(3, 0, 8380417, 2);
       disable_block();
+      entropy_random = 0;
+      ready_random = 0;
     end
 
     $display("%0d beats checked, %0d errors", beats_seen, errors);
@@ -343,41 +364,79 @@ module tb_smp_smoke #(
     if (value != count) fail($sformatf("register %0h reads %0d, expected %0d", addr, value, count));
   endtask
 
-  // The offered beat must stay and be taken, then each open polynomial ends
-  // with one closing beat; the rest of the input packet is taken and dropped.
-  task automatic abort_two_open();
+  // ABORT cases. The offered beat must stay and be taken, then each open
+  // polynomial whose beat n is not offered ends with one closing beat, and
+  // the rest of the input packet is taken and dropped.
+  typedef enum int {
+    AbortTwoOpen,      // head inside the first polynomial, the second started
+    AbortHeadLast,     // head is beat n of the first, the second started
+    AbortTailOnly,     // first polynomial's input ended, no second
+    AbortWhileLong,    // first packet too long, its extra beats being dropped
+    AbortTwice         // a second ABORT while the closing beats wait
+  } abort_case_e;
+
+  task automatic abort_case(abort_case_e kind);
     logic [1:0] resp;
     int unsigned starts;
+    int unsigned closings;
     beat_t head;
     beat_t closing;
     configure(2, 0, 3329);
     starts = start_cycles.size();
+    closings = (kind == AbortTwoOpen || kind == AbortTwice) ? 2 : 1;
     fork
       begin
-        send_packet(2, 256, 16, 15);
-        send_packet(2, 256, 16, 15);
+        case (kind)
+          AbortTailOnly: send_packet(2, 256, 16, 15);
+          AbortWhileLong: send_packet(2, 256, 40, 39);
+          default: begin
+            send_packet(2, 256, 16, 15);
+            send_packet(2, 256, 16, 15);
+          end
+        endcase
       end
       begin
-        wait (start_cycles.size() == starts + 2);
-        repeat (4) @(posedge clk);
-        hold_output = 1'b1;
+        case (kind)
+          AbortHeadLast: begin
+            hold_on_last = 1'b1;
+            wait (hold_output);
+            hold_on_last = 1'b0;
+          end
+          AbortTailOnly: begin
+            wait (start_cycles.size() == starts + 1);
+            repeat (18) @(posedge clk);
+            hold_output = 1'b1;
+          end
+          AbortWhileLong: begin
+            wait (start_cycles.size() == starts + 1);
+            repeat (22) @(posedge clk);
+            hold_output = 1'b1;
+          end
+          default: begin
+            wait (start_cycles.size() == starts + 2);
+            repeat (4) @(posedge clk);
+            hold_output = 1'b1;
+          end
+        endcase
         repeat (30) @(posedge clk);
         if (!out_valid) fail("no beat offered before ABORT");
         head = expected[0];
         expected.delete();
         expected.push_back(head);
         closing.value = 0;
-        closing.zero = 1'b1;
-        closing.last = 1'b1;
+        closing.zero  = 1'b1;
+        closing.last  = 1'b1;
         closing.error = 1'b1;
-        expected.push_back(closing);
-        expected.push_back(closing);
+        repeat (closings) expected.push_back(closing);
         reg_write(8'h04, 32'h2, resp);
+        repeat (5) @(posedge clk);
+        if (kind == AbortTwice) reg_write(8'h04, 32'h2, resp);
         repeat (10) @(posedge clk);
         hold_output = 1'b0;
       end
     join
     drain();
+    disable_block();
   endtask
 
   initial begin
