@@ -95,6 +95,14 @@ module tb_smp_smoke #(
     bit              error;
   } beat_t;
 
+  typedef enum int {
+    AbortTwoOpen,      // head inside the first polynomial, the second started
+    AbortHeadLast,     // head is beat n of the first, the second started
+    AbortTailOnly,     // first polynomial's input ended, no second
+    AbortWhileLong,    // first packet too long, its extra beats being dropped
+    AbortTwice         // a second ABORT while the closing beats wait
+  } abort_case_e;
+
   beat_t           expected[$];
   longint unsigned modulus;
   int unsigned     errors;
@@ -367,14 +375,6 @@ module tb_smp_smoke #(
   // ABORT cases. The offered beat must stay and be taken, then each open
   // polynomial whose beat n is not offered ends with one closing beat, and
   // the rest of the input packet is taken and dropped.
-  typedef enum int {
-    AbortTwoOpen,      // head inside the first polynomial, the second started
-    AbortHeadLast,     // head is beat n of the first, the second started
-    AbortTailOnly,     // first polynomial's input ended, no second
-    AbortWhileLong,    // first packet too long, its extra beats being dropped
-    AbortTwice         // a second ABORT while the closing beats wait
-  } abort_case_e;
-
   task automatic abort_case(abort_case_e kind);
     logic [1:0] resp;
     int unsigned starts;
