@@ -2,18 +2,18 @@
 module ond_smp_b2a
   import ond_smp_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 advance_i,
-    input  logic                 flush_i,
-    input  smp_cfg_t             cfg_i,
-    input  smp_ctrl_t            ctrl_i,
-    output smp_ctrl_t            ctrl_o,
-    input  logic [  SumBits-1:0] y0_i,
-    input  logic [  SumBits-1:0] y1_i,
-    input  coef_t [NumLanes-1:0] r_i,
-    output coef_t                c0_o,
-    output coef_t                c1_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     advance_i,
+    input  logic                     flush_i,
+    input  smp_cfg_t                 cfg_i,
+    input  smp_ctrl_t                ctrl_i,
+    output smp_ctrl_t                ctrl_o,
+    input  logic      [ SumBits-1:0] y0_i,
+    input  logic      [ SumBits-1:0] y1_i,
+    input  coef_t     [NumLanes-1:0] r_i,
+    output coef_t                    c0_o,
+    output coef_t                    c1_o
 );
 
   `include "ond_assert.svh"
@@ -116,7 +116,7 @@ module ond_smp_b2a
   localparam int unsigned CopySum1 = 3;
   localparam int unsigned NumNegativeCopies = 4;
 
-  coef_t [NumModulusCopies-1:0]  modulus_copy_q;
+  coef_t [ NumModulusCopies-1:0] modulus_copy_q;
   wide_t [NumNegativeCopies-1:0] negative_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,8 +130,8 @@ module ond_smp_b2a
   end
 
   // MASKS AND BITS
-  logic  [SumBits-1:0]  bit_s0_q;
-  logic  [SumBits-1:0]  bit_s1_q;
+  logic  [ SumBits-1:0] bit_s0_q;
+  logic  [ SumBits-1:0] bit_s1_q;
   coef_t [NumLanes-1:0] mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,7 +153,7 @@ module ond_smp_b2a
   // Z IN SHARE 1
   // z = (b1 - r) mod q is registered before it meets b0.
   coef_t [NumLanes-1:0] z_s1_q;
-  logic  [SumBits-1:0]  bit2_s0_q;
+  logic  [ SumBits-1:0] bit2_s0_q;
   coef_t [NumLanes-1:0] mask2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,7 +167,8 @@ module ond_smp_b2a
       mask2_q   <= '0;
     end else if (advance_i) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        z_s1_q[lane] <= load[1] ? bit_minus(bit_s1_q[lane], mask_q[lane], modulus_copy_q[CopyZ]) : '0;
+        z_s1_q[lane] <= load[1] ? bit_minus(bit_s1_q[lane], mask_q[lane], modulus_copy_q[CopyZ]) :
+            '0;
       end
       bit2_s0_q <= load[1] ? bit_s0_q : '0;
       mask2_q   <= load[1] ? mask_q : '0;
@@ -299,8 +300,8 @@ module ond_smp_b2a
 
   `OND_ASSERT_KNOWN(B2aCtrlKnown, 1'b1, ctrl_q)
   `OND_ASSERT_KNOWN(B2aMaskKnown, advance_i && load[0], r_i)
-  `OND_ASSERT(B2aMaskInRange, advance_i && load[0] |->
-              r_i[0] < cfg_i.q && r_i[1] < cfg_i.q && r_i[2] < cfg_i.q)
+  `OND_ASSERT(B2aMaskInRange,
+              advance_i && load[0] |-> r_i[0] < cfg_i.q && r_i[1] < cfg_i.q && r_i[2] < cfg_i.q)
   `OND_ASSERT(B2aShare0InRange, ctrl_o.valid |-> c0_o < cfg_i.q)
   `OND_ASSERT(B2aShare1InRange, ctrl_o.valid |-> c1_o < cfg_i.q)
   `OND_ASSERT(B2aEmptyIsZero, !(ctrl_o.valid && !ctrl_o.zero) |-> c0_o == '0 && c1_o == '0)

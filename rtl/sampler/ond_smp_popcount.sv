@@ -2,17 +2,17 @@
 module ond_smp_popcount
   import ond_smp_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 advance_i,
-    input  logic                 flush_i,
-    input  smp_ctrl_t            ctrl_i,
-    output smp_ctrl_t            ctrl_o,
-    input  smp_group_t           group0_i,
-    input  smp_group_t           group1_i,
-    input  logic [FreshBits-1:0] fresh_i,
-    output logic [  SumBits-1:0] y0_o,
-    output logic [  SumBits-1:0] y1_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       advance_i,
+    input  logic                       flush_i,
+    input  smp_ctrl_t                  ctrl_i,
+    output smp_ctrl_t                  ctrl_o,
+    input  smp_group_t                 group0_i,
+    input  smp_group_t                 group1_i,
+    input  logic       [FreshBits-1:0] fresh_i,
+    output logic       [  SumBits-1:0] y0_o,
+    output logic       [  SumBits-1:0] y1_o
 );
 
   `include "ond_assert.svh"
@@ -161,9 +161,9 @@ module ond_smp_popcount
   );
 
   // Bit 0 of y and the fresh bits of the later gadgets
-  logic                                 bit0_p1_s0_q;
-  logic                                 bit0_p1_s1_q;
-  logic [FreshBits-1:FreshCarry2]       fresh_p1_q;
+  logic                           bit0_p1_s0_q;
+  logic                           bit0_p1_s1_q;
+  logic [FreshBits-1:FreshCarry2] fresh_p1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -5,44 +5,44 @@ module ond_smp_top
     // n = 2^(MinLogDim + CONFIG.LOG2N - 8); below 8 only for the formal proofs
     parameter int unsigned MinLogDim = MinLogN
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // AXI4-Lite subordinate
-    input  logic [     LiteAddrWidth-1:0] s_axil_awaddr_i,
-    input  logic                          s_axil_awvalid_i,
-    output logic                          s_axil_awready_o,
-    input  logic [     LiteDataWidth-1:0] s_axil_wdata_i,
-    input  logic [   LiteDataWidth/8-1:0] s_axil_wstrb_i,
-    input  logic                          s_axil_wvalid_i,
-    output logic                          s_axil_wready_o,
-    output logic [                   1:0] s_axil_bresp_o,
-    output logic                          s_axil_bvalid_o,
-    input  logic                          s_axil_bready_i,
-    input  logic [     LiteAddrWidth-1:0] s_axil_araddr_i,
-    input  logic                          s_axil_arvalid_i,
-    output logic                          s_axil_arready_o,
-    output logic [     LiteDataWidth-1:0] s_axil_rdata_o,
-    output logic [                   1:0] s_axil_rresp_o,
-    output logic                          s_axil_rvalid_o,
-    input  logic                          s_axil_rready_i,
+    input  logic [  LiteAddrWidth-1:0] s_axil_awaddr_i,
+    input  logic                       s_axil_awvalid_i,
+    output logic                       s_axil_awready_o,
+    input  logic [  LiteDataWidth-1:0] s_axil_wdata_i,
+    input  logic [LiteDataWidth/8-1:0] s_axil_wstrb_i,
+    input  logic                       s_axil_wvalid_i,
+    output logic                       s_axil_wready_o,
+    output logic [                1:0] s_axil_bresp_o,
+    output logic                       s_axil_bvalid_o,
+    input  logic                       s_axil_bready_i,
+    input  logic [  LiteAddrWidth-1:0] s_axil_araddr_i,
+    input  logic                       s_axil_arvalid_i,
+    output logic                       s_axil_arready_o,
+    output logic [  LiteDataWidth-1:0] s_axil_rdata_o,
+    output logic [                1:0] s_axil_rresp_o,
+    output logic                       s_axil_rvalid_o,
+    input  logic                       s_axil_rready_i,
     // hash stream in two Boolean shares
-    input  logic                          in_valid_i,
-    output logic                          in_ready_o,
-    input  logic [         BeatWidth-1:0] in_share0_i,
-    input  logic [         BeatWidth-1:0] in_share1_i,
-    input  logic                          in_last_i,
+    input  logic                       in_valid_i,
+    output logic                       in_ready_o,
+    input  logic [      BeatWidth-1:0] in_share0_i,
+    input  logic [      BeatWidth-1:0] in_share1_i,
+    input  logic                       in_last_i,
     // coefficients in two arithmetic shares
-    output logic                          out_valid_o,
-    input  logic                          out_ready_i,
-    output logic [          OutWidth-1:0] out_share0_o,
-    output logic [          OutWidth-1:0] out_share1_o,
-    output logic                          out_last_o,
-    output logic                          out_error_o,
+    output logic                       out_valid_o,
+    input  logic                       out_ready_i,
+    output logic [       OutWidth-1:0] out_share0_o,
+    output logic [       OutWidth-1:0] out_share1_o,
+    output logic                       out_last_o,
+    output logic                       out_error_o,
     // fresh randomness
-    input  logic                          entropy_valid_i,
-    output logic                          entropy_ready_o,
-    input  logic [      EntropyWidth-1:0] entropy_data_i,
-    output logic                          irq_o
+    input  logic                       entropy_valid_i,
+    output logic                       entropy_ready_o,
+    input  logic [   EntropyWidth-1:0] entropy_data_i,
+    output logic                       irq_o
 );
 
   `include "ond_assert.svh"
@@ -109,18 +109,18 @@ module ond_smp_top
   end
 
   // RANDOMNESS
-  logic                            idle_disabled;
-  logic                            poly_start;
-  logic                            stream_valid;
-  logic                            stream_ready;
-  logic       [   StreamWidth-1:0] stream;
-  logic       [      NumLanes-1:0] r_valid;
-  logic       [      NumLanes-1:0] r_pop;
-  coef_t      [      NumLanes-1:0] r_value;
-  logic                            fresh_valid;
-  logic                            fresh_pop;
-  logic       [     FreshBits-1:0] fresh;
-  logic                            filled;
+  logic                    idle_disabled;
+  logic                    poly_start;
+  logic                    stream_valid;
+  logic                    stream_ready;
+  logic  [StreamWidth-1:0] stream;
+  logic  [   NumLanes-1:0] r_valid;
+  logic  [   NumLanes-1:0] r_pop;
+  coef_t [   NumLanes-1:0] r_value;
+  logic                    fresh_valid;
+  logic                    fresh_pop;
+  logic  [  FreshBits-1:0] fresh;
+  logic                    filled;
 
   // Registered, to keep the status logic off the randomness valid path
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,25 +178,24 @@ module ond_smp_top
   // The whole pipeline advances in step. It waits while the output buffer is
   // full, judged from registered state only, and while the stage that draws
   // randomness holds a coefficient whose values are not there.
-  smp_ctrl_t              unpack_ctrl;
-  smp_group_t             group_s0;
-  smp_group_t             group_s1;
-  smp_ctrl_t              popcount_ctrl;
+  smp_ctrl_t                unpack_ctrl;
+  smp_group_t               group_s0;
+  smp_group_t               group_s1;
+  smp_ctrl_t                popcount_ctrl;
   logic       [SumBits-1:0] y_s0;
   logic       [SumBits-1:0] y_s1;
-  smp_ctrl_t              b2a_ctrl;
-  coef_t                  c_s0;
-  coef_t                  c_s1;
-  logic                   unpack_busy;
-  logic                   fresh_needed;
-  logic                   r_needed;
-  logic                   buffer_full;
-  logic                   advance;
+  smp_ctrl_t                b2a_ctrl;
+  coef_t                    c_s0;
+  coef_t                    c_s1;
+  logic                     unpack_busy;
+  logic                     fresh_needed;
+  logic                     r_needed;
+  logic                     buffer_full;
+  logic                     advance;
 
   assign fresh_needed = unpack_ctrl.valid && !unpack_ctrl.zero;
   assign r_needed     = popcount_ctrl.valid && !popcount_ctrl.zero;
-  assign advance      = !buffer_full && (!fresh_needed || fresh_valid) &&
-                        (!r_needed || &r_valid);
+  assign advance      = !buffer_full && (!fresh_needed || fresh_valid) && (!r_needed || &r_valid);
   assign fresh_pop    = advance && fresh_needed;
   assign r_pop        = {NumLanes{advance && r_needed}};
 
@@ -264,10 +263,10 @@ module ond_smp_top
   // A polynomial is open from its first input beat until its beat with
   // out_last_o is taken. Tags alternate, so two open polynomials never share
   // one, and the oldest open tag is the one expected next at the output.
-  logic       out_tag_q;
-  logic       pop;
-  logic       pop_last;
-  smp_ctrl_t  head_ctrl;
+  logic      out_tag_q;
+  logic      pop;
+  logic      pop_last;
+  smp_ctrl_t head_ctrl;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,14 +288,14 @@ module ond_smp_top
   // ABORT SEQUENCE
   // Every open polynomial gets one closing beat, oldest first, except one
   // whose beat n is the beat already offered.
-  logic [FillWidth-1:0] fill_q;
-  logic [         1:0] closing_q;  // closing beats still to send, by count
-  logic                closing_tag_q;
-  logic                head_kept;
-  logic [         1:0] open_after;
-  logic                oldest;
-  logic                close_push;
-  smp_ctrl_t           close_ctrl;
+  logic      [FillWidth-1:0] fill_q;
+  logic      [          1:0] closing_q;  // closing beats still to send, by count
+  logic                      closing_tag_q;
+  logic                      head_kept;
+  logic      [          1:0] open_after;
+  logic                      oldest;
+  logic                      close_push;
+  smp_ctrl_t                 close_ctrl;
 
   always_comb begin
     open_after = open_q;
@@ -413,11 +412,11 @@ module ond_smp_top
     end
   end
 
-  assign out_valid_o  = head_ctrl.valid;
+  assign out_valid_o = head_ctrl.valid;
   assign out_share0_o = OutWidth'(out_s0_q[0]);
   assign out_share1_o = OutWidth'(out_s1_q[0]);
-  assign out_last_o   = head_ctrl.last;
-  assign out_error_o  = (head_ctrl.error != SmpErrNone);
+  assign out_last_o = head_ctrl.last;
+  assign out_error_o = (head_ctrl.error != SmpErrNone);
 
   // STATUS
   assign busy = unpack_busy || (open_q != '0) || (closing_q != '0) || (fill_q != '0);
@@ -429,13 +428,13 @@ module ond_smp_top
   end
 
   // ASSERTIONS
-  `OND_ASSERT_HANDSHAKE(OutBeatHeld, out_valid_o, out_ready_i,
-                        {out_share0_o, out_share1_o, out_last_o, out_error_o})
+  `OND_ASSERT_HANDSHAKE(OutBeatHeld, out_valid_o, out_ready_i, {out_share0_o, out_share1_o,
+                                                                out_last_o, out_error_o})
   `OND_ASSERT(OutValidMatchesFill, out_valid_o == (fill_q != '0))
   `OND_ASSERT(OutSecondEntryMeansFirst, out_ctrl_q[1].valid |-> out_ctrl_q[0].valid)
   `OND_ASSERT(OutNoOverflow, !(push && buffer_full && !pop))
-  `OND_ASSERT(OutZeroBeatZeroShares, out_valid_o && head_ctrl.zero |->
-              out_share0_o == '0 && out_share1_o == '0)
+  `OND_ASSERT(OutZeroBeatZeroShares,
+              out_valid_o && head_ctrl.zero |-> out_share0_o == '0 && out_share1_o == '0)
   `OND_ASSERT(OutEmptyEntriesZero, !out_ctrl_q[1].valid |-> out_s0_q[1] == '0 && out_s1_q[1] == '0)
   `OND_ASSERT(OutSharesInRange, out_valid_o |-> out_s0_q[0] < cfg_q.q && out_s1_q[0] < cfg_q.q)
   `OND_ASSERT(OutTagInOrder, out_valid_o |-> head_ctrl.tag == out_tag_q)

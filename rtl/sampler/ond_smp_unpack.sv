@@ -4,22 +4,22 @@ module ond_smp_unpack
 #(
     parameter int unsigned MinLogDim = MinLogN
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  smp_cfg_t             cfg_i,
-    input  logic                 start_allowed_i,
-    input  logic                 abort_i,
-    input  logic                 in_valid_i,
-    output logic                 in_ready_o,
-    input  logic [BeatWidth-1:0] in_share0_i,
-    input  logic [BeatWidth-1:0] in_share1_i,
-    input  logic                 in_last_i,
-    input  logic                 advance_i,
-    output smp_ctrl_t            ctrl_o,
-    output smp_group_t           group0_o,
-    output smp_group_t           group1_o,
-    output logic                 poly_start_o,
-    output logic                 busy_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  smp_cfg_t                   cfg_i,
+    input  logic                       start_allowed_i,
+    input  logic                       abort_i,
+    input  logic                       in_valid_i,
+    output logic                       in_ready_o,
+    input  logic       [BeatWidth-1:0] in_share0_i,
+    input  logic       [BeatWidth-1:0] in_share1_i,
+    input  logic                       in_last_i,
+    input  logic                       advance_i,
+    output smp_ctrl_t                  ctrl_o,
+    output smp_group_t                 group0_o,
+    output smp_group_t                 group1_o,
+    output logic                       poly_start_o,
+    output logic                       busy_o
 );
 
   `include "ond_assert.svh"
@@ -177,7 +177,7 @@ module ond_smp_unpack
       in_active_q <= 1'b0;
       drop_q      <= (in_active_q && !(take_continue && in_last_i)) ||
                      (drop_q && !(take_drop && in_last_i));
-      beat_q      <= '0;
+      beat_q <= '0;
     end else begin
       if (take_drop && in_last_i) begin
         drop_q <= 1'b0;
@@ -285,7 +285,8 @@ module ond_smp_unpack
   `OND_ASSERT(UnpackFillOnlyShort, fill_q |-> short_q)
   `OND_ASSERT(UnpackSizeInRange, emitting_q |-> cfg_i.log_n <= LogNWidth'(LogNSpan))
   `OND_ASSERT_KNOWN(UnpackReadyKnown, 1'b1, in_ready_o)
-  `OND_ASSERT_KNOWN(UnpackBeatKnown, in_valid_i && in_ready_o, {in_last_i, in_share0_i, in_share1_i})
+  `OND_ASSERT_KNOWN(UnpackBeatKnown, in_valid_i && in_ready_o, {in_last_i, in_share0_i, in_share1_i
+                    })
   `OND_COVER(UnpackShortPacket, load && !final_beat && in_last_i)
   `OND_COVER(UnpackLongPacket, load && final_beat && !in_last_i)
   `OND_COVER(UnpackBackToBack, take_first && ending)

@@ -96,14 +96,14 @@ module tb_smp_smoke #(
   } beat_t;
 
   typedef enum int {
-    AbortTwoOpen,      // head inside the first polynomial, the second started
-    AbortHeadLast,     // head is beat n of the first, the second started
-    AbortTailOnly,     // first polynomial's input ended, no second
-    AbortWhileLong,    // first packet too long, its extra beats being dropped
-    AbortTwice         // a second ABORT while the closing beats wait
+    AbortTwoOpen,    // head inside the first polynomial, the second started
+    AbortHeadLast,   // head is beat n of the first, the second started
+    AbortTailOnly,   // first polynomial's input ended, no second
+    AbortWhileLong,  // first packet too long, its extra beats being dropped
+    AbortTwice       // a second ABORT while the closing beats wait
   } abort_case_e;
 
-  beat_t           expected[$];
+  beat_t           expected       [$];
   longint unsigned modulus;
   int unsigned     errors;
   int unsigned     beats_seen;
@@ -155,7 +155,7 @@ module tb_smp_smoke #(
   endtask
 
   task automatic configure(int unsigned eta, int unsigned log_n, longint unsigned q);
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     logic [31:0] status;
     reg_write(8'h08, {20'd0, 4'(log_n + 8), 6'd0, 2'(eta)}, resp);
     if (resp != 2'b00) fail("CONFIG write refused");
@@ -170,7 +170,8 @@ module tb_smp_smoke #(
   // STREAM
   // Sends one packet of the given length and queues the coefficients that
   // the sampler must give for it.
-  task automatic send_packet(int unsigned eta, int unsigned n, int unsigned beats, int unsigned last_at);
+  task automatic send_packet(int unsigned eta, int unsigned n, int unsigned beats,
+                             int unsigned last_at);
     int unsigned needed_beats;
     bit stream[$];
     int unsigned complete;
@@ -181,7 +182,8 @@ module tb_smp_smoke #(
       values.push_back({$urandom, $urandom});
       masks.push_back({$urandom, $urandom});
       if (beat < needed_beats && beat <= last_at) begin
-        for (int bit_index = 0; bit_index < 64; bit_index++) stream.push_back(values[beat][bit_index]);
+        for (int bit_index = 0; bit_index < 64; bit_index++)
+        stream.push_back(values[beat][bit_index]);
       end
     end
     complete = stream.size() / (2 * eta);
@@ -192,8 +194,8 @@ module tb_smp_smoke #(
         int sum;
         sum = 0;
         for (int unsigned k = 0; k < eta; k++) begin
-          sum += stream[2 * eta * index + k];
-          sum -= stream[2 * eta * index + eta + k];
+          sum += stream[2*eta*index+k];
+          sum -= stream[2*eta*index+eta+k];
         end
         expect_beat.value = (sum < 0) ? modulus - longint'(-sum) : longint'(sum);
         expect_beat.zero  = 1'b0;
@@ -233,10 +235,17 @@ module tb_smp_smoke #(
         if (expect_beat.zero) begin
           if (out_share0 != 0 || out_share1 != 0) fail("zero beat with nonzero shares");
         end else if ((longint'(out_share0) + longint'(out_share1)) % modulus != expect_beat.value) begin
-          fail($sformatf("beat %0d: %0d + %0d mod %0d, expected %0d", beats_seen, out_share0,
-                         out_share1, modulus, expect_beat.value));
+          fail($sformatf(
+               "beat %0d: %0d + %0d mod %0d, expected %0d",
+               beats_seen,
+               out_share0,
+               out_share1,
+               modulus,
+               expect_beat.value
+               ));
         end
-        if (out_last != expect_beat.last) fail($sformatf("beat %0d: last %0b", beats_seen, out_last));
+        if (out_last != expect_beat.last)
+          fail($sformatf("beat %0d: last %0b", beats_seen, out_last));
         if (out_error != expect_beat.error) begin
           fail($sformatf("beat %0d: error %0b", beats_seen, out_error));
         end
@@ -270,7 +279,8 @@ module tb_smp_smoke #(
     if (dut.poly_start) start_cycles.push_back(cycle);
   end
 
-  task automatic back_to_back(int unsigned eta, int unsigned log_n, longint unsigned q, int unsigned count);
+  task automatic back_to_back(int unsigned eta, int unsigned log_n, longint unsigned q,
+                              int unsigned count);
     int unsigned n;
     int unsigned beats;
     n = 1 << (MinLogDim + log_n);
@@ -284,7 +294,7 @@ module tb_smp_smoke #(
   endtask
 
   task automatic disable_block();
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     logic [31:0] status;
     reg_write(8'h04, 32'h0, resp);
     do reg_read(8'h10, status); while (status[0]);
@@ -292,7 +302,7 @@ module tb_smp_smoke #(
 
   initial begin
     logic [31:0] value;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     errors = 0;
     beats_seen = 0;
     cycle = 0;
@@ -313,7 +323,8 @@ module tb_smp_smoke #(
       longint unsigned spacing;
       spacing = start_cycles[index] - start_cycles[index-1];
       $display("spacing %0d cycles at n = %0d", spacing, 1 << MinLogDim);
-      if (spacing > (1 << MinLogDim) + 32) fail($sformatf("polynomial spacing %0d cycles", spacing));
+      if (spacing > (1 << MinLogDim) + 32)
+        fail($sformatf("polynomial spacing %0d cycles", spacing));
     end
     disable_block();
 
@@ -321,7 +332,7 @@ module tb_smp_smoke #(
     disable_block();
 
     // Output backpressure, other sizes and the largest modulus
-    ready_random = 1;
+    ready_random  = 1;
     ready_percent = 60;
     back_to_back(3, 1, 64'h7FFF_FFFF, 2);
     disable_block();
@@ -353,12 +364,12 @@ module tb_smp_smoke #(
 
       // Entropy port valid in half the cycles, output ready in most
       entropy_random = 1;
-      ready_random = 1;
-      ready_percent = 90;
+      ready_random   = 1;
+      ready_percent  = 90;
       back_to_back(3, 0, 8380417, 2);
       disable_block();
       entropy_random = 0;
-      ready_random = 0;
+      ready_random   = 0;
     end
 
     $display("%0d beats checked, %0d errors", beats_seen, errors);
@@ -382,12 +393,12 @@ module tb_smp_smoke #(
     beat_t head;
     beat_t closing;
     configure(2, 0, 3329);
-    starts = start_cycles.size();
+    starts   = start_cycles.size();
     closings = (kind == AbortTwoOpen || kind == AbortTwice) ? 2 : 1;
     fork
       begin
         case (kind)
-          AbortTailOnly: send_packet(2, 256, 16, 15);
+          AbortTailOnly:  send_packet(2, 256, 16, 15);
           AbortWhileLong: send_packet(2, 256, 40, 39);
           default: begin
             send_packet(2, 256, 16, 15);
