@@ -109,7 +109,7 @@ module ond_smp_top
   end
 
   // RANDOMNESS
-  logic                    idle_disabled;
+  logic                    idle_disabled_q;
   logic                    poly_start;
   logic                    stream_valid;
   logic                    stream_ready;
@@ -125,16 +125,16 @@ module ond_smp_top
   // Registered, to keep the status logic off the randomness valid path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      idle_disabled <= 1'b1;
+      idle_disabled_q <= 1'b1;
     end else begin
-      idle_disabled <= !enable && !busy && !start;
+      idle_disabled_q <= !enable && !busy && !start;
     end
   end
 
   ond_smp_prng u_prng (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (idle_disabled),
+      .clear_i        (idle_disabled_q),
       .reseed_i       (start_q || poly_start),
       .entropy_valid_i(entropy_valid_i),
       .entropy_ready_o(entropy_ready_o),
@@ -149,7 +149,7 @@ module ond_smp_top
   ond_smp_uniform u_uniform (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       (start || start_q || idle_disabled),
+      .flush_i       (start || start_q || idle_disabled_q),
       .cfg_i         (cfg_q),
       .stream_valid_i(stream_valid),
       .stream_ready_o(stream_ready),
