@@ -315,8 +315,8 @@ Small ring dimensions
 
 The top has one parameter, ``MinLogDim`` (default 8). The ring dimension is
 n = 2^(MinLogDim + LOG2N - 8), so the registers and their check are unchanged.
-The formal proofs run the whole top at ``MinLogDim`` 2 or 3 (n of 4 or 8 at
-LOG2N 8). A packet then has ceil(2*eta*n/64) beats, which is one beat at these
+It lets a formal proof run the whole top at n of 4 or 8 (``MinLogDim`` 2 or
+3 at LOG2N 8) without changing the default build. A packet then has ceil(2*eta*n/64) beats, which is one beat at these
 sizes, and the unused bits of its last beat are dropped.
 
 Masking rules
