@@ -176,7 +176,7 @@ module ond_smp_top
 
   // PIPELINE ENABLE
   // The whole pipeline advances in step. It waits while the output buffer is
-  // full, judged from registered state only, and while the stage that draws
+  // full, judged from registered state only, and while a stage that draws
   // randomness holds a coefficient whose values are not there.
   smp_ctrl_t                unpack_ctrl;
   smp_group_t               group_s0;
