@@ -305,6 +305,7 @@ module ond_smp_popcount
 
   `OND_ASSERT_KNOWN(PopcountCtrlKnown, 1'b1, ctrl_q)
   `OND_ASSERT_KNOWN(PopcountFreshKnown, advance_i && load[0], fresh_i)
+  `OND_ASSERT(PopcountEmptyIsZero, !(ctrl_o.valid && !ctrl_o.zero) |-> y0_o == '0 && y1_o == '0)
   `OND_COVER(PopcountZeroBeat, advance_i && ctrl_i.valid && ctrl_i.zero)
 
 endmodule

@@ -284,6 +284,8 @@ module ond_smp_unpack
   `OND_ASSERT(UnpackAboveCountZero, (buf_s0_q >> count_q) == '0 && (buf_s1_q >> count_q) == '0)
   `OND_ASSERT(UnpackFillOnlyShort, fill_q |-> short_q)
   `OND_ASSERT(UnpackSizeInRange, emitting_q |-> cfg_i.log_n <= LogNWidth'(LogNSpan))
+  `OND_ASSERT(UnpackEmptyIsZero,
+              !(ctrl_q.valid && !ctrl_q.zero) |-> group_s0_q == '0 && group_s1_q == '0)
   `OND_ASSERT_KNOWN(UnpackReadyKnown, 1'b1, in_ready_o)
   `OND_ASSERT_KNOWN(UnpackBeatKnown, in_valid_i && in_ready_o, {in_last_i, in_share0_i, in_share1_i
                     })
