@@ -319,6 +319,17 @@ It lets a formal proof run the whole top at n of 4 or 8 (``MinLogDim`` 2 or
 3 at LOG2N 8) without changing the default build. A packet then has ceil(2*eta*n/64) beats, which is one beat at these
 sizes, and the unused bits of its last beat are dropped.
 
+Synthesis
+---------
+
+``make sampler-synth`` synthesizes the block at 400 MHz with the slow-corner
+cells, each unit kept as its own level. The last run gave 35,252 cells, 8,496
+registers and a worst setup slack of 250 ps, by ideal clocks and wires before
+any repair. The slowest datapath paths are the converter's modular sums
+(258 ps). The adders use parallel-prefix carries, and q and -q are held in a
+few register copies so that no copy drives more than one stage and share.
+Layout has not been run for the sampler.
+
 Masking rules
 -------------
 
