@@ -323,10 +323,11 @@ Synthesis
 ---------
 
 ``make sampler-synth`` synthesizes the block at 400 MHz with the slow-corner
-cells, each unit kept as its own level. The last run gave 35,252 cells, 8,496
-registers and a worst setup slack of 250 ps, by ideal clocks and wires before
-any repair. The slowest datapath paths are the converter's modular sums
-(258 ps). The adders use parallel-prefix carries, and q and -q are held in a
+cells, each unit kept as its own level. The last run gave 35,383 cells, 8,494
+registers and a worst setup slack of 196 ps (in the registers' multiples of
+q), by ideal clocks and wires before any repair. The slowest datapath paths
+are the converter's modular sums (307 ps). Slack moves by about 100 ps from
+one run to the next. The adders use parallel-prefix carries, and q and -q are held in a
 few register copies so that no copy drives more than one stage and share.
 Layout has not been run for the sampler.
 
