@@ -269,11 +269,12 @@ The pipeline waits in two cases:
   take no randomness.
 
 Within a packet, ``in_ready_o`` is high only when fewer than 2*eta bits will
-be left in the gearbox at the end of the cycle. The unpacker never takes a first beat while ENABLE or READY is clear, while input beats
-are being dropped, or while the polynomial tag it would use still belongs to
-an open polynomial. A polynomial is open from its first beat until its beat
-with ``out_last_o`` is taken. Tags alternate, so at most two polynomials are
-open. At n of 256 and more a tag is always free by the time it is needed.
+be left in the gearbox at the end of the cycle. The unpacker never takes a
+first beat while ENABLE or READY is clear, while input beats are being
+dropped, or while the polynomial tag it would use still belongs to an open
+polynomial. A polynomial is open from its first beat until its beat with
+``out_last_o`` is taken. Tags alternate, so at most two polynomials are open.
+At n of 256 and more a tag is always free by the time it is needed.
 
 Randomness control
 ------------------
@@ -315,9 +316,10 @@ Small ring dimensions
 
 The top has one parameter, ``MinLogDim`` (default 8). The ring dimension is
 n = 2^(MinLogDim + LOG2N - 8), so the registers and their check are unchanged.
-It lets a formal proof run the whole top at n of 4 or 8 (``MinLogDim`` 2 or
-3 at LOG2N 8) without changing the default build. A packet then has ceil(2*eta*n/64) beats, which is one beat at these
-sizes, and the unused bits of its last beat are dropped.
+It lets a formal proof run the whole top at n of 4 or 8 (``MinLogDim`` 2 or 3
+at LOG2N 8) without changing the default build. In general a packet has
+ceil(2*eta*n/64) beats, which is one beat at these sizes, and the unused bits
+of its last beat are dropped.
 
 Synthesis
 ---------
@@ -327,9 +329,9 @@ cells, each unit kept as its own level. The last run gave 35,383 cells, 8,494
 registers and a worst setup slack of 196 ps (in the registers' multiples of
 q), by ideal clocks and wires before any repair. The slowest datapath paths
 are the converter's modular sums (307 ps). Slack moves by about 100 ps from
-one run to the next. The adders use parallel-prefix carries, and q and -q are held in a
-few register copies so that no copy drives more than one stage and share.
-Layout has not been run for the sampler.
+one run to the next. The adders use parallel-prefix carries, and q and -q are
+held in a few register copies so that no copy drives more than one stage and
+share. Layout has not been run for the sampler.
 
 Masking rules
 -------------
