@@ -31,7 +31,7 @@ TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply \
                    staging_fill store_then_overwrite load_store_overlap commit_wready_stall \
                    commit_slverr_other_ring watchdog_register \
                    fault_store_flag reset_state fault_commit fault_aw fault_prefetch fault_counters \
-                   fault_escape
+                   fault_escape fault_valid_held fault_fetch_stuck fault_handover fault_record_aw
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 
 # The fault campaign runs 2,000 jobs, past the testbench's default watchdog
@@ -160,7 +160,8 @@ COVERAGE_TESTS ?= param_and_multiply roundtrip target_multiply target_busy descr
                   store_error_other_ring two_sets cpl_ring_full fetch_error fault_recovery \
                   fault_r7_store fault_r10_twiddle_ecc fault_twiddle_mid_layer fault_campaign \
                   staging_fill store_then_overwrite load_store_overlap commit_wready_stall \
-                  commit_slverr_other_ring watchdog_register
+                  commit_slverr_other_ring watchdog_register fault_valid_held fault_fetch_stuck \
+                  fault_handover fault_record_aw
 
 # fault_r1_resident and fault_r2_select are left out, because Verilator drives
 # a net again at once and so never sees their flips on nets.
@@ -333,9 +334,9 @@ EQUIV_RUNS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,$(PNR_UNITS_
 .PHONY: equiv-unit equiv-pnr $(EQUIV_RUNS)
 
 equiv-unit:
-	$(EQUIV_SCRIPT) $(PNR_BUILD) $(PNR_UNIT) \
+	$(EQUIV_SCRIPT) unit $(PNR_DIR)/equiv $(PNR_UNIT) \
 	  $(PNR_DIR)/results/asap7/ondangwa/$(PNR_BUILD)/6_final.v $(PNR_DIR)/synth/stages \
-	  $(PNR_DIR)/equiv $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+	  $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S) rtl/ond_$(PNR_BUILD).f rtl/ond_macros.f
 
 equiv-pnr: $(EQUIV_RUNS)
 
@@ -380,8 +381,8 @@ equiv: $(addprefix equiv-,$(BUILDS))
 
 $(addprefix equiv-,$(BUILDS)): equiv-%: $(SYNTH_DIR)/%/stages/hints.lec
 	@mkdir -p $(NETLIST_DIR)/$*
-	$(EQUIV_JOB) $(NETLIST_DIR)/$*/equiv ond_top rtl/ond_$*.f $(SYNTH_DIR)/$*/ond_top.v \
-	  $(SYNTH_DIR)/$*/stages $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+	$(EQUIV_SCRIPT) whole $(NETLIST_DIR)/$*/equiv ond_top $(SYNTH_DIR)/$*/ond_top.v \
+	  $(SYNTH_DIR)/$*/stages $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S) rtl/ond_$*.f
 
 # The testbench reaches ports of the units by their bus names
 $(NETLIST_DIR)/%/ond_top.v: $(SYNTH_DIR)/%/ond_top.v

@@ -39,8 +39,38 @@ module ond_param_gen
   localparam int unsigned IndexWidth = PosWidth + 1;
   localparam int unsigned TagDepth = 32;
   localparam int unsigned StepWidth = $clog2(2 * CoefWidth + 1);
+  localparam int unsigned DiffWidth = CoefWidth + 1;  // a difference with its borrow
+  localparam int unsigned LowWidth = DiffWidth / 2;
 
   typedef logic [ChainWidth-1:0] chain_t;
+  typedef logic [DiffWidth-1:0] diff_t;
+
+  // Subtract through a parallel-prefix carry network written out in gates,
+  // so that its depth grows with log2 of the width. Synthesis turns a plain
+  // subtract here into a ripple that misses the clock.
+  function automatic diff_t subtract(diff_t minuend, diff_t subtrahend);
+    diff_t carry_generate;
+    diff_t carry_propagate;
+    diff_t half_sum;
+    diff_t difference;
+    carry_generate = minuend & ~subtrahend;
+    carry_propagate = minuend | ~subtrahend;
+    half_sum = minuend ^ ~subtrahend;
+    carry_generate[0] = carry_generate[0] | carry_propagate[0];  // carry in of the negation
+    for (int distance = 1; distance < DiffWidth; distance = distance * 2) begin
+      for (int position = DiffWidth - 1; position >= distance; position--) begin
+        carry_generate[position] = carry_generate[position]
+            | (carry_propagate[position] & carry_generate[position-distance]);
+        carry_propagate[position] = carry_propagate[position] & carry_propagate[position-distance];
+      end
+    end
+    difference = half_sum ^ {carry_generate[DiffWidth-2:0], 1'b1};
+    return difference;
+  endfunction
+
+  function automatic coef_t p_minus(coef_t p, coef_t value);
+    return coef_t'(subtract(diff_t'(p), diff_t'(value)));
+  endfunction
   typedef logic [IndexWidth-1:0] index_t;
 
   typedef enum logic [2:0] {
@@ -63,6 +93,15 @@ module ond_param_gen
     SegW,
     SegP
   } segment_e;
+
+  typedef enum logic [2:0] {
+    OpNone,
+    OpConst,
+    OpInverse,
+    OpBoot,
+    OpInit,
+    OpStep
+  } operand_select_e;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -106,6 +145,16 @@ module ond_param_gen
   // Chains
   coef_t        [         NumChains-1:0] chain_value_q;
   coef_t        [         NumChains-1:0] chain_end_q;  // -(first value of the chain)
+  coef_t                                 one_end_q;  // p - one
+  coef_t                                 psi_end_q;  // p - psi
+  coef_t                                 inverse_end_q;  // p - psi^-2
+  logic                                  end_write_q;
+  chain_t                                end_chain_q;
+  coef_t                                 end_value_q;
+  logic                                  end_finish_q;
+  chain_t                                end_finish_chain_q;
+  logic         [            LowWidth:0] end_low_q;  // lower half with its borrow
+  logic         [CoefWidth-LowWidth-1:0] end_high_value_q;
   logic         [         NumChains-1:0] chain_ready_q;
   coef_t                                 base_q;
   coef_t                                 stride_q;
@@ -166,36 +215,46 @@ module ond_param_gen
   endfunction
 
   // OPERAND SELECTION
+  // The operand select comes from a decode of the next state registered
+  // beside state_q, so the state compare is off the path through the
+  // residue tree to imm_y_q. The decode is checked against state_q.
+  function automatic operand_select_e operand_select(state_e state);
+    unique case (state)
+      StConst:   return OpConst;
+      StInverse: return OpInverse;
+      StBoot:    return OpBoot;
+      StInit:    return OpInit;
+      StStep:    return OpStep;
+      default:   return OpNone;
+    endcase
+  endfunction
+
+  operand_select_e operand_select_q;
+  logic            operand_select_bad;
+
+  assign operand_select_bad = (operand_select_q != operand_select(state_q));
+
   always_comb begin
     issue     = 1'b0;
     issue_tag = '{kind: TagStep, chain: issue_chain_q, index: '0};
-    operand_y = '0;
-    operand_w = '0;
     unique case (state_q)
       StConst: begin
         if (const_count_q < 3'd2 && !tag_full) begin
           issue          = 1'b1;
           issue_tag.kind = (const_count_q == 3'd0) ? TagOne : TagPsi;
-          operand_y      = r2_q;
-          operand_w      = (const_count_q == 3'd0) ? coef_t'(1) : coef_t'(block_q.psi);
         end
       end
       StInverse: begin
         if (const_count_q == 3'd0 && !tag_full) begin
           issue          = 1'b1;
           issue_tag.kind = TagInverse;
-          operand_y      = psi_last_neg_q;
-          operand_w      = psi_last_neg_q;
         end
       end
       StBoot: begin
         if (!boot_wait_q && !tag_full) begin
-          issue = 1'b1;
-          issue_tag.kind = TagBoot;
+          issue           = 1'b1;
+          issue_tag.kind  = TagBoot;
           issue_tag.index = boot_index_q;
-          operand_y       = (boot_index_q == index_t'(2)) ? base_q
-                                                            : chain_value_q[chain_t'(boot_index_q - 1'b1)];
-          operand_w = base_q;
         end
       end
       StInit: begin
@@ -204,8 +263,6 @@ module ond_param_gen
           issue_tag.kind  = TagInit;
           issue_tag.chain = chain_t'(issue_round_q);
           issue_tag.index = issue_round_q;
-          operand_y       = n_inv_q;
-          operand_w       = (issue_round_q == '0) ? one_q : chain_value_q[chain_t'(issue_round_q)];
         end
       end
       StStep: begin
@@ -213,9 +270,39 @@ module ond_param_gen
           issue           = 1'b1;
           issue_tag.kind  = TagStep;
           issue_tag.index = issue_round_q + index_t'(issue_chain_q);
-          operand_y       = chain_value_q[issue_chain_q];
-          operand_w       = stride_q;
         end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Operands are formed in every cycle of their state, as the lane takes
+  // them only with a valid control word.
+  always_comb begin
+    operand_y = '0;
+    operand_w = '0;
+    unique case (operand_select_q)
+      OpConst: begin
+        operand_y = r2_q;
+        operand_w = (const_count_q == 3'd0) ? coef_t'(1) : coef_t'(block_q.psi);
+      end
+      OpInverse: begin
+        operand_y = psi_last_neg_q;
+        operand_w = psi_last_neg_q;
+      end
+      OpBoot: begin
+        operand_y = (boot_index_q == index_t'(2)) ? base_q
+                                                   : chain_value_q[chain_t'(boot_index_q - 1'b1)];
+        operand_w = base_q;
+      end
+      OpInit: begin
+        operand_y = n_inv_q;
+        operand_w = (issue_round_q == '0) ? one_q : chain_value_q[chain_t'(issue_round_q)];
+      end
+      OpStep: begin
+        operand_y = chain_value_q[issue_chain_q];
+        operand_w = stride_q;
       end
       default: begin
       end
@@ -441,11 +528,13 @@ module ond_param_gen
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      segment_q <= SegF;
+      state_q          <= StIdle;
+      segment_q        <= SegF;
+      operand_select_q <= OpNone;
     end else begin
-      state_q   <= state_d;
-      segment_q <= segment_d;
+      state_q          <= state_d;
+      segment_q        <= segment_d;
+      operand_select_q <= operand_select(state_d);
     end
   end
 
@@ -456,7 +545,7 @@ module ond_param_gen
   coef_t               product_check_next;
 
   assign doubled = {r2_q, 1'b0};
-  assign doubled_less_p = doubled - {1'b0, p_q};
+  assign doubled_less_p = subtract(doubled, {1'b0, p_q});
   assign halved_sum = n_inv_q[0] ? ({1'b0, n_inv_q} + {1'b0, p_q}) : {1'b0, n_inv_q};
 
   // p * p_inv_neg mod R, one bit of p_inv_neg a cycle
@@ -491,6 +580,16 @@ module ond_param_gen
       chain_ready_q        <= '0;
       chain_value_q        <= '0;
       chain_end_q          <= '0;
+      one_end_q            <= '0;
+      psi_end_q            <= '0;
+      inverse_end_q        <= '0;
+      end_write_q          <= 1'b0;
+      end_chain_q          <= '0;
+      end_value_q          <= '0;
+      end_finish_q         <= 1'b0;
+      end_finish_chain_q   <= '0;
+      end_low_q            <= '0;
+      end_high_value_q     <= '0;
       fail_q               <= 1'b0;
     end else begin
       unique case (state_q)
@@ -614,7 +713,7 @@ module ond_param_gen
       // The chain states of SegF and SegW start as base^c with base^0 = R mod p
       if (state_q == StSegStart && segment_q != SegP) begin
         chain_value_q[0] <= one_q;
-        chain_end_q[0]   <= p_q - one_q;
+        chain_end_q[0]   <= one_end_q;
         chain_ready_q[0] <= 1'b1;
       end
       if (state_q == StSegStart && segment_q == SegP) begin
@@ -623,8 +722,8 @@ module ond_param_gen
       if (state_q == StSegStart) begin
         chain_value_q[1] <= (segment_q == SegF) ? psi_q
                           : (segment_q == SegW) ? psi_inv2_q : psi_last_neg_q;
-        chain_end_q[1]   <= p_q - ((segment_q == SegF) ? psi_q
-                          : (segment_q == SegW) ? psi_inv2_q : psi_last_neg_q);
+        chain_end_q[1]   <= (segment_q == SegF) ? psi_end_q
+                          : (segment_q == SegW) ? inverse_end_q : psi_last_q;
         chain_ready_q[1] <= (segment_q != SegP);
       end
 
@@ -632,8 +731,38 @@ module ond_param_gen
         chain_ready_q[issue_chain_q] <= 1'b0;
       end
 
+      if (operand_select_bad) begin
+        fail_q <= 1'b1;
+      end
+
+
       // Registered a cycle ahead of StInverse, which waits for the tags to drain
-      psi_last_neg_q <= p_q - psi_last_q;
+      psi_last_neg_q     <= p_minus(p_q, psi_last_q);
+
+      // Chain ends are formed a cycle after their first value, from
+      // registers, to keep each subtract off the lane result and the
+      // segment select. A chain end is read a whole segment later.
+      // The first value of chain 1 in SegP is p - psi^(n-1), whose end is
+      // psi^(n-1) itself.
+      one_end_q          <= p_minus(p_q, one_q);
+      psi_end_q          <= p_minus(p_q, psi_q);
+      inverse_end_q      <= p_minus(p_q, psi_inv2_q);
+
+      // A chain end is p minus the first value, subtracted over two cycles
+      // (lower half with its borrow, then the upper half) and written in the
+      // second, because a full-width subtract misses the clock.
+      end_write_q        <= 1'b0;
+      end_finish_q       <= end_write_q;
+      end_finish_chain_q <= end_chain_q;
+      end_low_q          <= {1'b0, p_q[LowWidth-1:0]} - {1'b0, end_value_q[LowWidth-1:0]};
+      end_high_value_q   <= end_value_q[CoefWidth-1:LowWidth];
+      if (end_finish_q) begin
+        chain_end_q[end_finish_chain_q] <= {
+          p_q[CoefWidth-1:LowWidth] - end_high_value_q
+              - (CoefWidth - LowWidth)'(end_low_q[LowWidth]),
+          end_low_q[LowWidth-1:0]
+        };
+      end
 
       // Results
       if (result) begin
@@ -652,13 +781,17 @@ module ond_param_gen
               stride_q <= result_value;
             end else begin
               chain_value_q[chain_t'(result_tag.index)] <= result_value;
-              chain_end_q[chain_t'(result_tag.index)]   <= p_q - result_value;
+              end_write_q                               <= 1'b1;
+              end_chain_q                               <= chain_t'(result_tag.index);
+              end_value_q                               <= result_value;
               chain_ready_q[chain_t'(result_tag.index)] <= (segment_q != SegP);
             end
           end
           TagInit: begin
             chain_value_q[result_tag.chain] <= result_value;
-            chain_end_q[result_tag.chain]   <= p_q - result_value;
+            end_write_q                     <= 1'b1;
+            end_chain_q                     <= result_tag.chain;
+            end_value_q                     <= result_value;
             chain_ready_q[result_tag.chain] <= 1'b1;
           end
           TagStep: begin
@@ -708,8 +841,21 @@ module ond_param_gen
   assign busy_o = (state_q != StIdle);
 
   // ASSERTIONS
+  logic segment_ends_settled;
+
+  assign segment_ends_settled = (one_end_q == coef_t'(p_q - one_q))
+      && (psi_end_q == coef_t'(p_q - psi_q)) && (inverse_end_q == coef_t'(p_q - psi_inv2_q));
+
   `OND_ASSERT(ParamResultExpected, !(lane_valid_i && busy_o && tag_empty))
   `OND_ASSERT(ParamStartIdle, !(start_i && busy_o))
+  `OND_ASSERT(ParamOperandSelectFollowsState, !operand_select_bad)
+  `OND_ASSERT(ParamChainEndWrittenBeforeUse,
+              (end_write_q && result && chain_end) |-> (result_tag.chain != end_chain_q))
+  `OND_ASSERT(ParamChainEndFinishedBeforeUse,
+              (end_finish_q && result && chain_end) |-> (result_tag.chain != end_finish_chain_q))
+  `OND_ASSERT(ParamChainEndNotAtSegmentStart,
+              (end_write_q || end_finish_q) |-> (state_q != StSegStart))
+  `OND_ASSERT(ParamSegmentEndsSettled, (state_q == StSegStart) |-> segment_ends_settled)
   `OND_ASSERT(ParamAbortToIdle, abort_i |=> !busy_o && !set_validate_o && !done_o)
   `OND_ASSERT(ParamOneWritePerCycle, !(result && state_q == StSegStart && segment_q != SegP))
 
