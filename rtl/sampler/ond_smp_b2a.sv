@@ -24,57 +24,28 @@ module ond_smp_b2a
 
   typedef logic [WideWidth-1:0] wide_t;
 
-  // ADDERS
-  // Parallel-prefix carries, because a ripple adder of this width and its
-  // select do not fit one cycle.
-  function automatic wide_t prefix_add(wide_t lhs, wide_t rhs, logic carry_in);
-    wide_t generate_bits;
-    wide_t propagate_bits;
-    wide_t carries;
-    generate_bits = lhs & rhs;
-    propagate_bits = lhs ^ rhs;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int unsigned distance = 1; distance < WideWidth; distance *= 2) begin
-      for (int unsigned index = WideWidth - 1; index >= distance; index--) begin
-        generate_bits[index] = generate_bits[index] |
-                               (propagate_bits[index] & generate_bits[index-distance]);
-        propagate_bits[index] = propagate_bits[index] & propagate_bits[index-distance];
-      end
-    end
-    carries = {generate_bits[WideWidth-2:0], carry_in};
-    return lhs ^ rhs ^ carries;
+  // CARRY-SAVE LEVEL
+  function automatic wide_t save_sum(wide_t first, wide_t second, wide_t third);
+    return first ^ second ^ third;
   endfunction
 
-  // first + second + third + carry_in, through one carry-save level
-  function automatic wide_t prefix_add3(wide_t first, wide_t second, wide_t third, logic carry_in);
-    wide_t sum_bits;
-    wide_t carry_bits;
-    sum_bits   = first ^ second ^ third;
-    carry_bits = (first & second) | (first & third) | (second & third);
-    return prefix_add(sum_bits, carry_bits << 1, carry_in);
+  function automatic wide_t save_carry(wide_t first, wide_t second, wide_t third);
+    return ((first & second) | (first & third) | (second & third)) << 1;
   endfunction
 
-  // MODULAR HELPERS
-  // The sum and the sum less q are formed side by side, then one is
-  // selected, so every stage holds at most one add and compare.
-  function automatic coef_t mod_add(coef_t x, coef_t y, wide_t neg_q);
-    coef_t sum;
-    wide_t over;
-    sum  = coef_t'(prefix_add(wide_t'(x), wide_t'(y), 1'b0));
-    over = prefix_add3(wide_t'(x), wide_t'(y), neg_q, 1'b0);
+  // MODULAR SELECTS
+  // The sum and the sum less q are formed side by side by their own adders,
+  // then one is selected, so every stage holds at most one add and compare.
+  function automatic coef_t mod_add(coef_t sum, wide_t over);
     return over[WideWidth-1] ? sum : coef_t'(over);
   endfunction
 
-  function automatic coef_t mod_double(coef_t x, wide_t neg_q);
-    wide_t over;
-    over = prefix_add(wide_t'({x, 1'b0}), neg_q, 1'b0);
+  function automatic coef_t mod_double(coef_t x, wide_t over);
     return over[WideWidth-1] ? coef_t'({x, 1'b0}) : coef_t'(over);
   endfunction
 
-  // (bit - x) mod q for a bit and x in [0, q)
-  function automatic coef_t bit_minus(logic value, coef_t x, coef_t q);
-    coef_t wrapped;
-    wrapped = coef_t'(prefix_add3(wide_t'(q), ~wide_t'(x), wide_t'(value), 1'b1));
+  // (bit - x) mod q for a bit and x in [0, q), from wrapped = q - x + bit
+  function automatic coef_t bit_minus(logic value, coef_t x, coef_t wrapped);
     if (x == '0 || (x == coef_t'(1) && value)) begin
       return coef_t'(value && x == '0);
     end
@@ -155,6 +126,30 @@ module ond_smp_b2a
   coef_t [NumLanes-1:0] z_s1_q;
   logic  [ SumBits-1:0] bit2_s0_q;
   coef_t [NumLanes-1:0] mask2_q;
+  coef_t [NumLanes-1:0] z_wrapped_s1;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_z
+    coef_t modulus;
+    coef_t inverse;
+    coef_t value;
+    coef_t sum_bits;
+    coef_t carry_bits;
+
+    assign modulus    = modulus_copy_q[CopyZ];
+    assign inverse    = ~mask_q[lane];
+    assign value      = coef_t'(bit_s1_q[lane]);
+    assign sum_bits   = modulus ^ inverse ^ value;
+    assign carry_bits = ((modulus & inverse) | (modulus & value) | (inverse & value)) << 1;
+
+    ond_prefix_add #(
+        .Width(CoefWidth)
+    ) u_add (
+        .a_i    (sum_bits),
+        .b_i    (carry_bits),
+        .carry_i(1'b1),
+        .sum_o  (z_wrapped_s1[lane])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,8 +162,7 @@ module ond_smp_b2a
       mask2_q   <= '0;
     end else if (advance_i) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        z_s1_q[lane] <= load[1] ? bit_minus(bit_s1_q[lane], mask_q[lane], modulus_copy_q[CopyZ]) :
-            '0;
+        z_s1_q[lane] <= load[1] ? bit_minus(bit_s1_q[lane], mask_q[lane], z_wrapped_s1[lane]) : '0;
       end
       bit2_s0_q <= load[1] ? bit_s0_q : '0;
       mask2_q   <= load[1] ? mask_q : '0;
@@ -179,6 +173,40 @@ module ond_smp_b2a
   // A0 = b0 ? 1 - z : z and A1 = b0 ? q - r : r, all mod q
   coef_t [NumLanes-1:0] arith_s0_q;
   coef_t [NumLanes-1:0] arith_s1_q;
+  coef_t [NumLanes-1:0] arith_wrapped_s0;
+  coef_t [NumLanes-1:0] arith_wrapped_s1;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_arith_s0
+    coef_t modulus;
+    coef_t inverse;
+    coef_t sum_bits;
+    coef_t carry_bits;
+
+    assign modulus = modulus_copy_q[CopyArith0];
+    assign inverse = ~z_s1_q[lane];
+    assign sum_bits = modulus ^ inverse ^ coef_t'(1);
+    assign carry_bits = ((modulus & inverse) | (modulus & coef_t'(1)) | (inverse & coef_t'(1))) << 1;
+
+    ond_prefix_add #(
+        .Width(CoefWidth)
+    ) u_add (
+        .a_i    (sum_bits),
+        .b_i    (carry_bits),
+        .carry_i(1'b1),
+        .sum_o  (arith_wrapped_s0[lane])
+    );
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_arith_s1
+    ond_prefix_add #(
+        .Width(CoefWidth)
+    ) u_add (
+        .a_i    (modulus_copy_q[CopyArith1]),
+        .b_i    (~mask2_q[lane]),
+        .carry_i(1'b1),
+        .sum_o  (arith_wrapped_s1[lane])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,8 +221,8 @@ module ond_smp_b2a
           arith_s0_q[lane] <= '0;
           arith_s1_q[lane] <= '0;
         end else if (bit2_s0_q[lane]) begin
-          arith_s0_q[lane] <= bit_minus(1'b1, z_s1_q[lane], modulus_copy_q[CopyArith0]);
-          arith_s1_q[lane] <= bit_minus(1'b0, mask2_q[lane], modulus_copy_q[CopyArith1]);
+          arith_s0_q[lane] <= bit_minus(1'b1, z_s1_q[lane], arith_wrapped_s0[lane]);
+          arith_s1_q[lane] <= bit_minus(1'b0, mask2_q[lane], arith_wrapped_s1[lane]);
         end else begin
           arith_s0_q[lane] <= z_s1_q[lane];
           arith_s1_q[lane] <= mask2_q[lane];
@@ -223,12 +251,68 @@ module ond_smp_b2a
     end
   end
 
-  always_comb begin
-    wide_t below;
-    below = prefix_add(wide_t'(arith_s0_q[0]), ~wide_t'(Offset), 1'b1);
-    offset_low = below[WideWidth-1] ?
-        coef_t'(prefix_add(wide_t'(arith_s0_q[0]), wide_t'(wrap_offset_q), 1'b0)) : coef_t'(below);
-  end
+  wide_t offset_below_s0;
+  coef_t offset_above_s0;
+  wide_t twice_over_s0;
+  wide_t twice_over_s1;
+  wide_t four_p1_over_s0;
+  wide_t four_p1_over_s1;
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_offset_below_s0 (
+      .a_i    (wide_t'(arith_s0_q[0])),
+      .b_i    (~wide_t'(Offset)),
+      .carry_i(1'b1),
+      .sum_o  (offset_below_s0)
+  );
+
+  ond_prefix_add #(
+      .Width(CoefWidth)
+  ) u_offset_above_s0 (
+      .a_i    (arith_s0_q[0]),
+      .b_i    (wrap_offset_q),
+      .carry_i(1'b0),
+      .sum_o  (offset_above_s0)
+  );
+
+  assign offset_low = offset_below_s0[WideWidth-1] ? offset_above_s0 : coef_t'(offset_below_s0);
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_twice_s0 (
+      .a_i    (wide_t'({arith_s0_q[1], 1'b0})),
+      .b_i    (negative_copy_q[CopyDouble0]),
+      .carry_i(1'b0),
+      .sum_o  (twice_over_s0)
+  );
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_twice_s1 (
+      .a_i    (wide_t'({arith_s1_q[1], 1'b0})),
+      .b_i    (negative_copy_q[CopyDouble1]),
+      .carry_i(1'b0),
+      .sum_o  (twice_over_s1)
+  );
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_four_p1_s0 (
+      .a_i    (wide_t'({arith_s0_q[2], 1'b0})),
+      .b_i    (negative_copy_q[CopyDouble0]),
+      .carry_i(1'b0),
+      .sum_o  (four_p1_over_s0)
+  );
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_four_p1_s1 (
+      .a_i    (wide_t'({arith_s1_q[2], 1'b0})),
+      .b_i    (negative_copy_q[CopyDouble1]),
+      .carry_i(1'b0),
+      .sum_o  (four_p1_over_s1)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,10 +332,10 @@ module ond_smp_b2a
     end else if (advance_i) begin
       low_s0_q     <= load[3] ? offset_low : '0;
       low_s1_q     <= load[3] ? arith_s1_q[0] : '0;
-      twice_s0_q   <= load[3] ? mod_double(arith_s0_q[1], negative_copy_q[CopyDouble0]) : '0;
-      twice_s1_q   <= load[3] ? mod_double(arith_s1_q[1], negative_copy_q[CopyDouble1]) : '0;
-      four_p1_s0_q <= load[3] ? mod_double(arith_s0_q[2], negative_copy_q[CopyDouble0]) : '0;
-      four_p1_s1_q <= load[3] ? mod_double(arith_s1_q[2], negative_copy_q[CopyDouble1]) : '0;
+      twice_s0_q   <= load[3] ? mod_double(arith_s0_q[1], twice_over_s0) : '0;
+      twice_s1_q   <= load[3] ? mod_double(arith_s1_q[1], twice_over_s1) : '0;
+      four_p1_s0_q <= load[3] ? mod_double(arith_s0_q[2], four_p1_over_s0) : '0;
+      four_p1_s1_q <= load[3] ? mod_double(arith_s1_q[2], four_p1_over_s1) : '0;
     end
   end
 
@@ -259,6 +343,66 @@ module ond_smp_b2a
   coef_t partial_s1_q;
   coef_t four_s0_q;
   coef_t four_s1_q;
+  coef_t partial_sum_s0;
+  coef_t partial_sum_s1;
+  wide_t partial_over_s0;
+  wide_t partial_over_s1;
+  wide_t four_over_s0;
+  wide_t four_over_s1;
+
+  ond_prefix_add #(
+      .Width(CoefWidth)
+  ) u_partial_s0_sum (
+      .a_i    (low_s0_q),
+      .b_i    (twice_s0_q),
+      .carry_i(1'b0),
+      .sum_o  (partial_sum_s0)
+  );
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_partial_s0_over (
+      .a_i    (save_sum(wide_t'(low_s0_q), wide_t'(twice_s0_q), negative_copy_q[CopySum0])),
+      .b_i    (save_carry(wide_t'(low_s0_q), wide_t'(twice_s0_q), negative_copy_q[CopySum0])),
+      .carry_i(1'b0),
+      .sum_o  (partial_over_s0)
+  );
+
+  ond_prefix_add #(
+      .Width(CoefWidth)
+  ) u_partial_s1_sum (
+      .a_i    (low_s1_q),
+      .b_i    (twice_s1_q),
+      .carry_i(1'b0),
+      .sum_o  (partial_sum_s1)
+  );
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_partial_s1_over (
+      .a_i    (save_sum(wide_t'(low_s1_q), wide_t'(twice_s1_q), negative_copy_q[CopySum1])),
+      .b_i    (save_carry(wide_t'(low_s1_q), wide_t'(twice_s1_q), negative_copy_q[CopySum1])),
+      .carry_i(1'b0),
+      .sum_o  (partial_over_s1)
+  );
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_four_s0 (
+      .a_i    (wide_t'({four_p1_s0_q, 1'b0})),
+      .b_i    (negative_copy_q[CopySum0]),
+      .carry_i(1'b0),
+      .sum_o  (four_over_s0)
+  );
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_four_s1 (
+      .a_i    (wide_t'({four_p1_s1_q, 1'b0})),
+      .b_i    (negative_copy_q[CopySum1]),
+      .carry_i(1'b0),
+      .sum_o  (four_over_s1)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,15 +416,55 @@ module ond_smp_b2a
       four_s0_q    <= '0;
       four_s1_q    <= '0;
     end else if (advance_i) begin
-      partial_s0_q <= load[4] ? mod_add(low_s0_q, twice_s0_q, negative_copy_q[CopySum0]) : '0;
-      partial_s1_q <= load[4] ? mod_add(low_s1_q, twice_s1_q, negative_copy_q[CopySum1]) : '0;
-      four_s0_q    <= load[4] ? mod_double(four_p1_s0_q, negative_copy_q[CopySum0]) : '0;
-      four_s1_q    <= load[4] ? mod_double(four_p1_s1_q, negative_copy_q[CopySum1]) : '0;
+      partial_s0_q <= load[4] ? mod_add(partial_sum_s0, partial_over_s0) : '0;
+      partial_s1_q <= load[4] ? mod_add(partial_sum_s1, partial_over_s1) : '0;
+      four_s0_q    <= load[4] ? mod_double(four_p1_s0_q, four_over_s0) : '0;
+      four_s1_q    <= load[4] ? mod_double(four_p1_s1_q, four_over_s1) : '0;
     end
   end
 
   coef_t sum_s0_q;
   coef_t sum_s1_q;
+  coef_t sum_sum_s0;
+  coef_t sum_sum_s1;
+  wide_t sum_over_s0;
+  wide_t sum_over_s1;
+
+  ond_prefix_add #(
+      .Width(CoefWidth)
+  ) u_sum_s0_sum (
+      .a_i    (partial_s0_q),
+      .b_i    (four_s0_q),
+      .carry_i(1'b0),
+      .sum_o  (sum_sum_s0)
+  );
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_sum_s0_over (
+      .a_i    (save_sum(wide_t'(partial_s0_q), wide_t'(four_s0_q), negative_copy_q[CopySum0])),
+      .b_i    (save_carry(wide_t'(partial_s0_q), wide_t'(four_s0_q), negative_copy_q[CopySum0])),
+      .carry_i(1'b0),
+      .sum_o  (sum_over_s0)
+  );
+
+  ond_prefix_add #(
+      .Width(CoefWidth)
+  ) u_sum_s1_sum (
+      .a_i    (partial_s1_q),
+      .b_i    (four_s1_q),
+      .carry_i(1'b0),
+      .sum_o  (sum_sum_s1)
+  );
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_sum_s1_over (
+      .a_i    (save_sum(wide_t'(partial_s1_q), wide_t'(four_s1_q), negative_copy_q[CopySum1])),
+      .b_i    (save_carry(wide_t'(partial_s1_q), wide_t'(four_s1_q), negative_copy_q[CopySum1])),
+      .carry_i(1'b0),
+      .sum_o  (sum_over_s1)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,8 +474,8 @@ module ond_smp_b2a
       sum_s0_q <= '0;
       sum_s1_q <= '0;
     end else if (advance_i) begin
-      sum_s0_q <= load[5] ? mod_add(partial_s0_q, four_s0_q, negative_copy_q[CopySum0]) : '0;
-      sum_s1_q <= load[5] ? mod_add(partial_s1_q, four_s1_q, negative_copy_q[CopySum1]) : '0;
+      sum_s0_q <= load[5] ? mod_add(sum_sum_s0, sum_over_s0) : '0;
+      sum_s1_q <= load[5] ? mod_add(sum_sum_s1, sum_over_s1) : '0;
     end
   end
 
