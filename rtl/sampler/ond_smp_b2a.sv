@@ -89,6 +89,16 @@ module ond_smp_b2a
 
   coef_t [ NumModulusCopies-1:0] modulus_copy_q;
   wide_t [NumNegativeCopies-1:0] negative_copy_q;
+  wide_t                         negative_modulus;
+
+  ond_prefix_add #(
+      .Width(WideWidth)
+  ) u_negative_modulus (
+      .a_i    (~wide_t'(cfg_i.q)),
+      .b_i    ('0),
+      .carry_i(1'b1),
+      .sum_o  (negative_modulus)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,7 +106,7 @@ module ond_smp_b2a
       negative_copy_q <= '0;
     end else begin
       modulus_copy_q  <= {NumModulusCopies{cfg_i.q}};
-      negative_copy_q <= {NumNegativeCopies{-wide_t'(cfg_i.q)}};
+      negative_copy_q <= {NumNegativeCopies{negative_modulus}};
     end
   end
 
@@ -242,12 +252,23 @@ module ond_smp_b2a
   coef_t wrap_offset_q;
   coef_t offset_low;
 
+  coef_t wrap_offset;
+
+  ond_prefix_add #(
+      .Width(CoefWidth)
+  ) u_wrap_offset (
+      .a_i    (cfg_i.q),
+      .b_i    (~Offset),
+      .carry_i(1'b1),
+      .sum_o  (wrap_offset)
+  );
+
   // q - 3 is held in a register so that it adds no carry chain in series.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wrap_offset_q <= '0;
     end else begin
-      wrap_offset_q <= cfg_i.q - Offset;
+      wrap_offset_q <= wrap_offset;
     end
   end
 
