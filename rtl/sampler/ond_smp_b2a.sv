@@ -76,7 +76,9 @@ module ond_smp_b2a
   // MODULUS COPIES
   // q and -q are held in a few copies, each driving one stage and share, to
   // keep the fan-out of every copy low. Synthesis keeps registers named
-  // copy apart.
+  // copy apart. The subtracts that form -q here and q - 3 below are the only
+  // adds left to synthesis. Both only follow the configuration, and as prefix
+  // adder instances they cost the converter up to 240 ps of slack in synthesis.
   localparam int unsigned CopyZ = 0;
   localparam int unsigned CopyArith0 = 1;
   localparam int unsigned CopyArith1 = 2;
@@ -89,16 +91,6 @@ module ond_smp_b2a
 
   coef_t [ NumModulusCopies-1:0] modulus_copy_q;
   wide_t [NumNegativeCopies-1:0] negative_copy_q;
-  wide_t                         negative_modulus;
-
-  ond_prefix_add #(
-      .Width(WideWidth)
-  ) u_negative_modulus (
-      .a_i    (~wide_t'(cfg_i.q)),
-      .b_i    ('0),
-      .carry_i(1'b1),
-      .sum_o  (negative_modulus)
-  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,7 +98,7 @@ module ond_smp_b2a
       negative_copy_q <= '0;
     end else begin
       modulus_copy_q  <= {NumModulusCopies{cfg_i.q}};
-      negative_copy_q <= {NumNegativeCopies{negative_modulus}};
+      negative_copy_q <= {NumNegativeCopies{-wide_t'(cfg_i.q)}};
     end
   end
 
@@ -252,23 +244,12 @@ module ond_smp_b2a
   coef_t wrap_offset_q;
   coef_t offset_low;
 
-  coef_t wrap_offset;
-
-  ond_prefix_add #(
-      .Width(CoefWidth)
-  ) u_wrap_offset (
-      .a_i    (cfg_i.q),
-      .b_i    (~Offset),
-      .carry_i(1'b1),
-      .sum_o  (wrap_offset)
-  );
-
   // q - 3 is held in a register so that it adds no carry chain in series.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wrap_offset_q <= '0;
     end else begin
-      wrap_offset_q <= wrap_offset;
+      wrap_offset_q <= cfg_i.q - Offset;
     end
   end
 
