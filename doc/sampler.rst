@@ -325,13 +325,15 @@ Synthesis
 ---------
 
 ``make sampler-synth`` synthesizes the block at 400 MHz with the slow-corner
-cells, each unit kept as its own level. The last run gave 35,383 cells, 8,494
-registers and a worst setup slack of 196 ps (in the registers' multiples of
+cells, each unit kept as its own level. The last run gave 35,145 cells, 8,494
+registers and a worst setup slack of 191 ps (in the registers' multiples of
 q), by ideal clocks and wires before any repair. The slowest datapath paths
-are the converter's modular sums (307 ps). Slack moves by about 100 ps from
-one run to the next. The adders use parallel-prefix carries, and q and -q are
-held in a few register copies so that no copy drives more than one stage and
-share. Layout has not been run for the sampler.
+are the converter's modular sums (411 ps). Synthesis gives the same result
+for the same source, but small source changes that keep the logic move the
+converter's slack by up to 240 ps. Every add of the converter that depends on
+the shares is an instance of the common prefix adder (``ond_prefix_add``), and
+q and -q are held in a few register copies so that no copy drives more than
+one stage and share. Layout has not been run for the sampler.
 
 Masking rules
 -------------
