@@ -31,7 +31,7 @@ TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply \
                    staging_fill store_then_overwrite load_store_overlap commit_wready_stall \
                    commit_slverr_other_ring watchdog_register \
                    fault_store_flag reset_state fault_commit fault_aw fault_prefetch fault_counters \
-                   fault_escape
+                   fault_escape fault_valid_held fault_fetch_stuck fault_handover fault_record_aw
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 
 # The fault campaign runs 2,000 jobs, past the testbench's default watchdog
@@ -162,7 +162,8 @@ COVERAGE_TESTS ?= param_and_multiply roundtrip target_multiply target_busy descr
                   store_error_other_ring two_sets cpl_ring_full fetch_error fault_recovery \
                   fault_r7_store fault_r10_twiddle_ecc fault_twiddle_mid_layer fault_campaign \
                   staging_fill store_then_overwrite load_store_overlap commit_wready_stall \
-                  commit_slverr_other_ring watchdog_register
+                  commit_slverr_other_ring watchdog_register fault_valid_held fault_fetch_stuck \
+                  fault_handover fault_record_aw
 
 # fault_r1_resident and fault_r2_select are left out, because Verilator drives
 # a net again at once and so never sees their flips on nets.
@@ -335,9 +336,9 @@ EQUIV_RUNS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,$(PNR_UNITS_
 .PHONY: equiv-unit equiv-pnr $(EQUIV_RUNS)
 
 equiv-unit:
-	$(EQUIV_SCRIPT) $(PNR_BUILD) $(PNR_UNIT) \
+	$(EQUIV_SCRIPT) unit $(PNR_DIR)/equiv $(PNR_UNIT) \
 	  $(PNR_DIR)/results/asap7/ondangwa/$(PNR_BUILD)/6_final.v $(PNR_DIR)/synth/stages \
-	  $(PNR_DIR)/equiv $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+	  $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S) rtl/ond_$(PNR_BUILD).f rtl/ond_macros.f
 
 equiv-pnr: $(EQUIV_RUNS)
 
@@ -382,8 +383,8 @@ equiv: $(addprefix equiv-,$(BUILDS))
 
 $(addprefix equiv-,$(BUILDS)): equiv-%: $(SYNTH_DIR)/%/stages/hints.lec
 	@mkdir -p $(NETLIST_DIR)/$*
-	$(EQUIV_JOB) $(NETLIST_DIR)/$*/equiv ond_top rtl/ond_$*.f $(SYNTH_DIR)/$*/ond_top.v \
-	  $(SYNTH_DIR)/$*/stages $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S)
+	$(EQUIV_SCRIPT) whole $(NETLIST_DIR)/$*/equiv ond_top $(SYNTH_DIR)/$*/ond_top.v \
+	  $(SYNTH_DIR)/$*/stages $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S) rtl/ond_$*.f
 
 # The testbench reaches ports of the units by their bus names
 $(NETLIST_DIR)/%/ond_top.v: $(SYNTH_DIR)/%/ond_top.v
@@ -499,3 +500,46 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 FORCE:
+
+# SAMPLER RTL
+SAMPLER_TOP       := ond_smp_top
+SAMPLER_LIST      := rtl/ond_sampler.f
+SAMPLER_SYNTH_DIR := $(BUILD_DIR)/sampler/synth
+
+# instance:module of every sampler unit kept as its own level
+SAMPLER_UNITS := u_regs:ond_smp_regs \
+                 u_prng:ond_smp_prng \
+                 u_uniform:ond_smp_uniform \
+                 u_unpack:ond_smp_unpack \
+                 u_popcount:ond_smp_popcount \
+                 u_b2a:ond_smp_b2a
+
+.PHONY: sampler-lint sampler-elab sampler-synth sampler-smoke
+
+sampler-lint:
+	verilator --lint-only -Wall rtl/lint.vlt rtl/lint_sampler.vlt -F $(SAMPLER_LIST) --top-module $(SAMPLER_TOP)
+	slang -F $(SAMPLER_LIST) --top $(SAMPLER_TOP)
+
+# The elaboration check names the engine's top, so the sampler swaps its own in.
+sampler-elab:
+	$(subst --top ond_top,--top $(SAMPLER_TOP),$(ELAB)) -F $(SAMPLER_LIST)
+
+sampler-synth:
+	@mkdir -p $(SAMPLER_SYNTH_DIR)
+	$(SYNTH) $(SYNTH_SCRIPT) $(SAMPLER_TOP) $(SAMPLER_LIST) syn/ond_top.sdc \
+	  $(SAMPLER_SYNTH_DIR) $(ASAP7_PLATFORM) $(SAMPLER_UNITS) > $(SAMPLER_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(SAMPLER_SYNTH_DIR)/synth.log; exit 1; }
+	@$(SYNTH_SUMMARY) $(SAMPLER_SYNTH_DIR)/synth.log
+	@cat $(SAMPLER_SYNTH_DIR)/results.rpt
+
+# Smoke test of the whole top at the default sizes and at n = 8
+SAMPLER_SMOKE_DIR := $(BUILD_DIR)/sampler/smoke
+
+sampler-smoke:
+	@mkdir -p $(SAMPLER_SMOKE_DIR)
+	@for bench in tb_smp_smoke tb_smp_smoke_tiny; do \
+	  echo "run $$bench"; \
+	  $(SIM) -F dv/sampler/smoke/$$bench.f $(SIM_TOP) $$bench $(SIM_SEED) $(SEED) \
+	    > $(SAMPLER_SMOKE_DIR)/$$bench.log 2>&1 || { tail -20 $(SAMPLER_SMOKE_DIR)/$$bench.log; exit 1; }; \
+	  grep "beats checked" $(SAMPLER_SMOKE_DIR)/$$bench.log || exit 1; \
+	done

@@ -116,6 +116,10 @@ lane inputs. A mismatch there raises the counter detector, blocks that
 cycle's writes and poisons that cycle's read data. The DMA duplicates its
 address, length, unpack and pack paths in the same way.
 
+The command under preparation is registered as its index steps, from the
+held entry after the current one, and carries its own parity, so the index
+does not fan out through the command select into the tag checks.
+
 A few fields of the check copy steer nothing downstream, so they are compared
 in the sequencer itself and raise the same detector: the ready and busy flags,
 and the two checker tap enables and the domain of the pass register. The
@@ -135,8 +139,93 @@ running products. A segment first forms base^1 to base^16 one after another,
 then each chain steps by base^16. Every chain runs one step past its
 segment and must land on the negation of its own first value (psi^n = -1,
 omega^(n/2) = -1, psi^-n = -1), so a wrong root or a fault in any step is
-caught. A set at n = 1024 takes about 3,400 cycles. The set stays invalid
+caught. The doubling subtracts p through a parallel-prefix borrow network
+written out in gates, because synthesis makes a plain subtract there into a
+ripple that misses the clock. The end value of a chain, p minus its first
+value, is subtracted from registers over the two cycles after the first
+value arrives (the lower half with its borrow first), and the operand
+select of lane 0 comes from a registered decode of the next state that is
+compared with the state in every cycle. A set at n = 1024 takes about 3,400
+cycles. The set stays invalid
 from the start of PARAM until every check has passed.
+
+Lane 0 takes its control and immediates from the generator one cycle after
+the generator's busy flag. The control, its check copy and the y operand are
+written into the last lane registers of the issue pipeline in place of the
+sequencer's own, and x is zeroed at its register outside the generator, so
+no select sits between those registers and the lane. Only w keeps a select,
+which feeds the multiplier operand registers.
+
+Ring manager
+------------
+
+The ring manager serves the four rings round robin at job boundaries. It
+fetches the next descriptor of the chosen ring into a prefetch buffer while
+the current job runs and keeps even parity over each 32-bit word of it. The
+ring select of the buffer is held three times (for the offer decision, the
+entry address and everything else) and the index once, under one parity
+bit. The copies and the word parity are compared in every cycle that the
+descriptor waits, and combinationally in the cycle of the offer, so a flip
+in that cycle still stops the copy into the hand-over register.
+
+A fetch fails on a DMA detection during the fetch or a parity mismatch while
+the descriptor waits. We discard the first failure and fetch the entry
+again. Each ring keeps one bit that says its next entry has failed once, and
+a second failure keeps the descriptor in the buffer with a FETCH_FAULT record
+owed, which is written at the next job boundary like a bus error record.
+The bit is cleared when the entry is offered or closed, on a base or size
+write, and when the waiting descriptor is dropped by a disable, halt, STOP or
+FATAL, because the entry is then fetched afresh. A mismatch of the ring or index copies
+leaves the entry in doubt, so it is discarded, counted in
+``IDLE_FAULT_COUNT`` and not charged to the bound.
+
+The hand-over register takes the descriptor with the word parity of the
+fetch, and the sequencer forms the parity of its held words from those
+parity bits and the bits it leaves behind (reserved fields), never from the
+held bits themselves. A flip of the hand-over register, in the cycle of the
+accept included, is therefore found by the sequencer's own check of its held
+words, which ends the job with FAULT and detector 5. The job starts at the
+accept. An offer is made only while the sequencer is ready, and an idle
+sequencer stays ready, so the register holds a job that has not started only
+in the cycle of the accept.
+
+The held words are checked from the load stage on, so a flip taken at the
+accept is known in the cycle of the descriptor decision. A parity detection
+there replaces the decision, because a flipped opcode or set mask bit would
+otherwise end the job with DESCRIPTOR or PERMISSION. The reserved words
+(header words 1 to 3 and word 1 of each command) are not held. Their parity
+is checked once, on the hand-over register in the cycle of the accept, and a
+mismatch is kept for the job like a held word that fails.
+
+A retry reads the hand-over register again. Only the record fields have a
+checked second copy there, and the primary is written back from it. The
+descriptor words have one copy, because the prefetch buffer takes the next
+descriptor while the job runs. A flipped descriptor word therefore fails the
+retry as well, so the ring gets two FAULT records with detector 5 and the job
+runs from no flipped word. Keeping a second copy of the 128-byte descriptor,
+or fetching it again for the retry, was not done.
+
+The fields that the record needs while the job runs (ring, index, TAG and
+attempt) are held twice, the second copy inverted, each with its own parity
+bit. The record takes the copy whose parity holds, and a copy that fails is
+written again from the other one. A failed copy raises ``job_fault_o`` for
+one cycle, which the sequencer treats like its own parity error, so the job
+ends with FAULT and detector 5 and its record still goes to the right ring.
+
+Records are written one at a time, and the next one is issued when the
+write response of the one before it has arrived. The DMA keeps one open
+flag for its record, and a second record taken before the first response
+lost a done pulse. That happened when a job's result and a FETCH_FAULT
+record were pushed in consecutive cycles, and the consumer index and
+``CPL_PROD`` then stayed a record behind until the next record was written.
+A record write is short beside a job, and the four entries of the record
+buffer absorb the wait. Only a result that meets a FETCH_FAULT or bus error
+record, or a retried job, pushes two records close together.
+
+The completion claim adds one or two entries at an offer and gives one back
+when a job with a second entry reserved finishes without a retry. The three
+sums are formed from the claim register ahead of the offer decision, which
+only selects one of them.
 
 DMA
 ---
@@ -147,10 +236,18 @@ records use the write channels. Bursts are INCR, up to 16 beats, and never
 cross 4 KB. Two burst generators, the second held inverted, produce every
 address and length. A generator takes the step into the next 4 KB page one
 cycle after the burst that ends the page, from a registered carry, so the
-page number increment never sits on the path of a burst address.
+page number increment never sits on the path of a burst address. The upper
+half of the page number steps one cycle after the lower half, from a second
+registered carry. A generator registers the count and width of its transfer at the start and
+multiplies them in its setup cycle, so the multiply does not follow the
+select of the request or of the staged list.
 
 Loads are unpacked in two copies and each group is checked against p and
-against the other copy before it enters the load stream. The AR registers
+against the other copy before it enters the load stream. Each copy
+registers its group size at the start. The new fill, the shifted beat and
+the room for the next beat are each formed for both outcomes of the pop,
+which only selects among them, because it is decided late and drives the
+whole buffer. The AR registers
 are compared with their copies at the handshake.
 
 A STORE does not write memory. Its groups leave the store queue with their
@@ -178,7 +275,8 @@ start again from the first beat, and the commit walks the list in staging
 order:
 
 - For each STORE the two burst generators start from the two copies of the
-  list entry, so every burst address comes from two independent paths.
+  list entry, so every burst address comes from two independent paths. The
+  entry is selected a cycle ahead and registered in both copies.
 - W beats are read from staging three words ahead of the W register. This
   hides the RAM's read latency, and a stream with WREADY high moves a beat
   every cycle.
@@ -200,6 +298,13 @@ We check the last registers before the port:
   ``m_axi_awlen`` directly. They are loaded one cycle before AWVALID may
   rise and compared with their inverted copies in that cycle and in every
   cycle that AWVALID is high.
+- The write side keeps the address of a completion record in two copies,
+  the second inverted, from the request until its response. A record AW
+  that fails its compare is loaded once more from these copies. If it
+  failed before AWVALID it was dropped, and if it failed while AWVALID was
+  high its burst went out with all strobes low and the second attempt
+  follows that burst's response. No other record is taken until then. A
+  failure of the second attempt reports the record with SLVERR.
 - The W register holds data, strobes and WLAST with the check bits of one
   SECDED code over all three. A beat's staging check bits are checked as it
   leaves staging, where a single error is corrected, and the beat is encoded
@@ -214,7 +319,8 @@ check                                  when                        on a failure
 =====================================  ==========================  ==================================
 residue of a store group               group leaves the queue      STORE XferMismatch, err_dup
 pack copies                            every staged beat           STORE XferMismatch, err_dup
-AW register copies                     before and during AWVALID   AW dropped if not yet valid
+AW register copies                     before and during AWVALID   AW dropped if not yet valid,
+                                                                   a record is sent once more
 W register check bits                  every cycle of WVALID       strobes cut
 staging write register copies          every staged beat           STORE XferMismatch, err_dup
 staged list counts                     every cycle                 err_dup, commit refused
@@ -241,21 +347,35 @@ gets exactly AWLEN + 1 beats. The commit reports the first of these events,
 and PARTIAL if a beat with strobes had been sent or a write error came back.
 An abort before the commit discards staging, so memory stays as it was.
 
-Every queue of the DMA is an ``ond_dma_queue``, which holds its pointers and
-count twice, and the AW, W, record and descriptor flags have inverted
-copies. When the descriptor flag and its copy disagree, ``desc_fault`` is
+Every queue of the DMA is an ``ond_dma_queue`` built on ``ond_fifo``. Each
+entry is stored with the value of an inverted copy of the write pointer,
+which carries a lap bit, and the tag of the head must equal an inverted copy
+of the read pointer. A stray FIFO pointer therefore shows as a wrong tag as
+soon as the entry reaches the head, and the count is compared with its copy
+in every cycle. From a depth of three the head is held in a register in
+front of the FIFO, which keeps the FIFO read select off the paths that
+start at the head without changing occupancy or latency. That FIFO is
+rounded up to a power of two and never holds more than the depth less one. The AW,
+W, record and descriptor flags have inverted copies. When the descriptor flag and its copy disagree, ``desc_fault`` is
 raised and both are set again from whether a descriptor burst is still owed.
 The ring manager discards the descriptor in flight, or counts the fault as
 idle, and the running job is not touched. When another pair disagrees the
 DMA raises ``err_dup``, takes and drops every R beat and B response, sends
-owed W beats without strobes and issues nothing new. After 32 cycles without
-a beat, a response or a handshake the queues, counts and flags restart from
-zero. A descriptor fetch that both copies of its flag hold open is completed
-with zero beats and ``desc_fault``, and a record that both copies hold open
-is reported with SLVERR. A VALID still held at that point is dropped,
-against the AXI rule, because the subordinate has shown that it will not
-take it. No single flip of a DMA register can leave the DMA waiting, and the
-unit test checks this for 29 registers.
+owed W beats without strobes and issues nothing new. An AWVALID, ARVALID or
+WVALID that is already high stays high with its payload until its
+handshake. The quiet count runs only while no VALID is held, and after 32
+cycles without a beat, a response or a handshake the queues, counts and
+flags restart from zero. A descriptor fetch that both copies of its flag
+hold open is completed with zero beats and ``desc_fault``, and a record that
+both copies hold open is reported with SLVERR. A subordinate that never
+takes a held VALID keeps the DMA in this state, which the watchdog then
+reports. No single flip of a DMA register can leave the DMA waiting on a
+subordinate that answers, and the unit test checks this for 29 registers.
+
+The staging read pointers and the prefetch queue are held at their start
+while the commit is idle, and they take an outside staging clear one cycle
+late, so neither ``commit_i`` nor the abort path from the sequencer reaches
+them. Reads run only inside a commit, which an outside clear never meets.
 
 ``progress_o`` is high in a cycle with any AXI handshake, a staging write or
 a beat of the read-back check.
@@ -300,7 +420,10 @@ A detection is charged to the job whose data it touched:
 - idle_o stays low while a detection is still on its way to abort_o (a
   compare that has just retired, or tap poison in its two-cycle pipeline).
   A job is therefore never seen finished and clean one cycle before its abort
-  rises, and the clear at the result leaves nothing pending.
+  rises, and the clear at the result leaves nothing pending. For a stream
+  that starts before the powers of r are ready, idle_o takes a wider bound
+  from registers, a tap meeting any queued stream while the powers are not
+  ready.
 
 entropy_wait_o is high while the oldest command is ChkStart, no entropy word
 is held and the port offers none. The progress watchdog pauses on it.
@@ -310,6 +433,11 @@ its operands from four registers, one per 16x16 partial product, so that no
 register drives the whole first stage. The copies carry no residue. A flip in
 any of them either leaves the product unchanged or changes it by a nonzero
 amount mod p, which can only make a later compare fail.
+
+Each Horner lane reads its pop and step flags from its own copy of the lane
+group's head control. The copies are not compared, because a flip in one
+only puts that lane's chains out of step, which a later compare or the
+progress watchdog finds.
 
 A few rules keep the checker's lanes and streams in step with the passes:
 
@@ -343,7 +471,9 @@ and only then gives the result. A job that staged nothing goes straight to
 its result, so jobs on resident slots spend no cycles on the commit.
 
 Two checks of the job's descriptor run after the field, mask and set checks,
-one command a cycle, and only in a job with a LOAD or STORE:
+one command a cycle, and only in a job with a LOAD or STORE. Each range
+compare is split into a high and a low part and registered before the
+failure is decided, so the scan ends three cycles after its last command.
 
 - The STOREs of the job together must fit in StagingBeats beats, counted
   with ``store_beats()`` from each buffer's offset in the beat. The first
@@ -387,11 +517,16 @@ Recovery gives the result only after the DMA has reported the commit over.
 The result leaves the sequencer from registers, one cycle after the
 decision.
 
-ECC reports that arrive after a job's first error are not counted in its
-record. A read whose request was hit by a fault can return a word of a slot
-or row that the request never named, and its report would otherwise name a
-slot that is not damaged. A real double error in such a slot is found the
-next time the slot is read.
+The scratchpad and the twiddle store stop their ECC reports (the slots or
+sets with a double error and the count of corrected words) from the cycle
+after a job's first error until the next job is accepted. They take the
+recovery's write block for this. A read whose request was hit by a fault can
+return a word of a slot or row that the request never named, and its report
+would otherwise name a slot that is not damaged. The sequencer counts every
+report it receives during a job, so the record's count and ``ECC_COUNT``
+cover the job up to its first error. The double-error detectors are not
+gated, and a real double error in such a slot is found the next time the
+slot is read.
 
 The residue of a loaded coefficient is computed from the DMA's checked word
 and registered beside the value, ahead of the load register, so that a flip

@@ -1,5 +1,7 @@
 +incdir+common
 pkg/ond_pkg.sv
+common/ond_prefix_add.sv
+common/ond_mod_add.sv
 common/ond_secded_enc.sv
 common/ond_secded_dec.sv
 common/ond_residue.sv
@@ -47,6 +49,7 @@ dma/ond_dma_commit.sv
 dma/ond_dma_write.sv
 dma/ond_dma.sv
 regs/ond_host_regs.sv
+regs/ond_ring_handover.sv
 regs/ond_ring_mgr.sv
 regs/ond_host.sv
 top/ond_top.sv

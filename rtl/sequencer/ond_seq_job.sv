@@ -8,6 +8,7 @@ module ond_seq_job
     // The ring, index, attempt and tag stay with the ring manager
     /* verilator lint_off UNUSEDSIGNAL */
     input  job_t                       job_i,
+    input  job_parity_t                job_parity_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                       load_stage_i,     // cycle after the accept
     input  logic                       check_stage_i,    // cycle of the decision
@@ -28,6 +29,7 @@ module ond_seq_job
     output logic                       err_parity_o,
     // selected command
     input  logic         [        2:0] select_i,
+    input  logic                       select_step_i,    // select_i steps by one
     output opcode_e                    opcode_o,
     output slot_id_t                   dst_o,
     output slot_id_t                   src_a_o,
@@ -61,7 +63,15 @@ module ond_seq_job
   } held_cmd_t;
 
   // CAPTURE
+  // The held parity is formed from the parity of the fetched words and the
+  // bits left behind, never from the held bits themselves, so a flip of the
+  // hand-over register in the cycle of the accept is still found
+  localparam int unsigned CmdWords = 4;
+  localparam int unsigned HeaderWords = 4;
+
   held_cmd_t [MaxCommands-1:0] cmd_in;
+  logic      [MaxCommands-1:0] cmd_parity_in;
+  logic                        header_parity_in;
   held_cmd_t [MaxCommands-1:0] cmd_q;
   logic      [MaxCommands-1:0] cmd_parity_q;
   logic      [            2:0] count_q;
@@ -69,6 +79,8 @@ module ond_seq_job
   logic      [            7:0] slot_mask_q;
   logic      [    NumSets-1:0] set_mask_q;
   logic                        header_parity_q;
+  logic                        reserved_bad;
+  logic                        reserved_bad_q;  // reserved words failed at the accept
 
   always_comb begin
     for (int unsigned index = 0; index < MaxCommands; index++) begin
@@ -84,6 +96,46 @@ module ond_seq_job
     end
   end
 
+  always_comb begin
+    for (int unsigned index = 0; index < MaxCommands; index++) begin
+      cmd_parity_in[index] = job_parity_i.words[HeaderWords+CmdWords*index]
+          ^ job_parity_i.words[HeaderWords+CmdWords*index+2]
+          ^ job_parity_i.words[HeaderWords+CmdWords*index+3]
+          ^ (^{job_i.descriptor.commands[index].reserved_c,
+               job_i.descriptor.commands[index].reserved_b,
+               job_i.descriptor.commands[index].reserved_a,
+               job_i.descriptor.commands[index].reserved_9,
+               job_i.descriptor.commands[index].reserved_8,
+               job_i.descriptor.commands[index].reserved_7});
+    end
+    header_parity_in = job_parity_i.words[0] ^ job_parity_i.masks
+        ^ (^{job_i.descriptor.header.reserved_b, job_i.descriptor.header.reserved_a,
+             job_i.descriptor.header.tag});
+  end
+
+  // RESERVED WORDS
+  // The reserved words are not held, so their parity is checked once, on
+  // the hand-over register in the cycle of the accept
+  always_comb begin
+    reserved_bad = 1'b0;
+    for (int unsigned word = 0; word < HeaderWords - 1; word++) begin
+      reserved_bad |= (^job_i.descriptor.header.reserved_w1[32*word+:32])
+          != job_parity_i.words[word+1];
+    end
+    for (int unsigned index = 0; index < MaxCommands; index++) begin
+      reserved_bad |= (^job_i.descriptor.commands[index].reserved_w1)
+          != job_parity_i.words[HeaderWords+CmdWords*index+1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_bad_q <= 1'b0;
+    end else if (accept_i) begin
+      reserved_bad_q <= reserved_bad;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_q           <= '0;
@@ -95,33 +147,59 @@ module ond_seq_job
       header_parity_q <= 1'b0;
     end else if (accept_i) begin
       cmd_q <= cmd_in;
-      for (int unsigned index = 0; index < MaxCommands; index++) begin
-        cmd_parity_q[index] <= ^cmd_in[index];
-      end
+      cmd_parity_q <= cmd_parity_in;
       count_q <= job_i.descriptor.header.count;
       set_q <= job_i.descriptor.header.set;
       slot_mask_q <= job_i.slot_mask;
       set_mask_q <= job_i.set_mask;
-      header_parity_q <= ^{job_i.descriptor.header.count, job_i.descriptor.header.set,
-                           job_i.slot_mask, job_i.set_mask};
+      header_parity_q <= header_parity_in;
+    end
+  end
+
+  // SELECTED COMMAND
+  // The 3-bit selects can name an eighth command, which reads as zero. The
+  // command under preparation is registered as the select steps, from the
+  // entry after the current one, so the select's fan-out into the held words
+  // stays off the paths that use the command. It keeps its own parity.
+  localparam int unsigned CmdSelects = 8;
+
+  held_cmd_t [CmdSelects-1:0] cmd_read;
+  logic      [CmdSelects-1:0] cmd_parity_read;
+  held_cmd_t                  cmd_selected;
+  logic                       selected_parity_q;
+
+  assign cmd_read[MaxCommands-1:0] = cmd_q;
+  assign cmd_read[CmdSelects-1:MaxCommands] = '0;
+  assign cmd_parity_read = CmdSelects'(cmd_parity_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_selected      <= '0;
+      selected_parity_q <= 1'b0;
+    end else if (accept_i) begin
+      cmd_selected      <= cmd_in[0];
+      selected_parity_q <= cmd_parity_in[0];
+    end else if (select_step_i) begin
+      cmd_selected      <= cmd_read[select_i+3'd1];
+      selected_parity_q <= cmd_parity_read[select_i+3'd1];
     end
   end
 
   assign count_o       = count_q;
   assign set_o         = set_q;
-  assign opcode_o      = cmd_q[select_i].opcode;
-  assign dst_o         = cmd_q[select_i].dst;
-  assign src_a_o       = cmd_q[select_i].src_a;
-  assign src_b_o       = cmd_q[select_i].src_b;
-  assign width_o       = cmd_q[select_i].width;
-  assign domain_o      = cmd_q[select_i].domain;
-  assign order_o       = cmd_q[select_i].order;
-  assign cmd_set_o     = cmd_q[select_i].set;
-  assign addr_o        = cmd_q[select_i].addr;
+  assign opcode_o      = cmd_selected.opcode;
+  assign dst_o         = cmd_selected.dst;
+  assign src_a_o       = cmd_selected.src_a;
+  assign src_b_o       = cmd_selected.src_b;
+  assign width_o       = cmd_selected.width;
+  assign domain_o      = cmd_selected.domain;
+  assign order_o       = cmd_selected.order;
+  assign cmd_set_o     = cmd_selected.set;
+  assign addr_o        = cmd_selected.addr;
 
-  assign scan_opcode_o = cmd_q[scan_select_i].opcode;
-  assign scan_addr_o   = cmd_q[scan_select_i].addr;
-  assign scan_width_o  = cmd_q[scan_select_i].width;
+  assign scan_opcode_o = cmd_read[scan_select_i].opcode;
+  assign scan_addr_o   = cmd_read[scan_select_i].addr;
+  assign scan_width_o  = cmd_read[scan_select_i].width;
 
   always_comb begin
     transfers_o = 1'b0;
@@ -138,7 +216,8 @@ module ond_seq_job
   logic err_parity_q;
 
   always_comb begin
-    parity_bad = (^{count_q, set_q, slot_mask_q, set_mask_q}) != header_parity_q;
+    parity_bad = ((^{count_q, set_q, slot_mask_q, set_mask_q}) != header_parity_q)
+        || ((^cmd_selected) != selected_parity_q) || reserved_bad_q;
     for (int unsigned index = 0; index < MaxCommands; index++) begin
       parity_bad |= (^cmd_q[index]) != cmd_parity_q[index];
     end
@@ -303,6 +382,7 @@ module ond_seq_job
 
   // ASSERTIONS
   `OND_ASSERT(JobSelectInRange, select_i < 3'(MaxCommands))
+  `OND_ASSERT(JobSelectedFollows, !accept_i |=> (cmd_selected == cmd_read[select_i]))
   `OND_ASSERT(JobParamNamesNoSlot, (check_stage_i && param_only_o) |-> (job_dst_mask == '0))
   `OND_ASSERT_KNOWN(JobDecisionKnown, check_stage_i, check_error_o)
   `OND_ASSERT_KNOWN(JobParityKnown, 1'b1, err_parity_o)
