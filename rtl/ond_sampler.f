@@ -2,6 +2,7 @@
 common/ond_fifo.sv
 sampler/ond_smp_pkg.sv
 sampler/ond_smp_regs.sv
+sampler/ond_smp_trivium.sv
 sampler/ond_smp_prng.sv
 sampler/ond_smp_uniform.sv
 sampler/ond_smp_unpack.sv
