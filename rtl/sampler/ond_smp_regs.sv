@@ -166,7 +166,7 @@ module ond_smp_regs
                       (product_t'(modulus_q[CoefWidth-1:0]) << 1);
           times7_q <= (product_t'(modulus_q[CoefWidth-1:0]) << 3) -
                       product_t'(modulus_q[CoefWidth-1:0]);
-          power_q <= product_t'(1) << (k_q + 5'd2);
+          power_q <= product_t'(1) << (6'(k_q) + 6'd2);
           check_q <= CheckCompare;
         end
         CheckCompare: begin
