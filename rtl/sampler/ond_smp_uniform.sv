@@ -54,7 +54,7 @@ module ond_smp_uniform
       limit_q   <= '0;
     end else begin
       alive_q   <= 1'b1;
-      mask_q    <= candidate_t'((CandidateWidth + 1)'(1) << (cfg_i.k + 5'd2)) - 1'b1;
+      mask_q    <= candidate_t'((CandidateWidth + 1)'(1) << (6'(cfg_i.k) + 6'd2)) - 1'b1;
       q1_q      <= candidate_t'(cfg_i.q);
       q2_q      <= candidate_t'(cfg_i.q) << 1;
       q4_q      <= candidate_t'(cfg_i.q) << 2;
@@ -97,10 +97,43 @@ module ond_smp_uniform
 
   assign take = stream_valid_i && stream_ready_o && !flush_i && (settle_q == '0);
 
+  // The carry network is written out as a Kogge-Stone tree, because
+  // synthesis built ripple chains here that left too little slack.
+  function automatic logic [WideWidth-1:0] prefix_subtract(candidate_t lhs, candidate_t rhs);
+    candidate_t generate_bits;
+    candidate_t propagate_bits;
+    candidate_t next_generate;
+    candidate_t next_propagate;
+    generate_bits = lhs & ~rhs;
+    propagate_bits = lhs ^ ~rhs;
+    generate_bits[0] = generate_bits[0] | propagate_bits[0];
+    for (int unsigned span = 1; span < CandidateWidth; span = span * 2) begin
+      next_generate  = generate_bits;
+      next_propagate = propagate_bits;
+      for (int unsigned index = span; index < CandidateWidth; index++) begin
+        next_generate[index] = generate_bits[index] |
+            (propagate_bits[index] & generate_bits[index-span]);
+        next_propagate[index] = propagate_bits[index] & propagate_bits[index-span];
+      end
+      generate_bits  = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return {
+      generate_bits[CandidateWidth-1], (lhs ^ ~rhs) ^ {generate_bits[CandidateWidth-2:0], 1'b1}
+    };
+  endfunction
+
+  // value - multiple where that is not negative, else value
   function automatic candidate_t reduce(candidate_t value, candidate_t multiple);
     logic [WideWidth-1:0] difference;
-    difference = {1'b0, value} - {1'b0, multiple};
-    return difference[WideWidth-1] ? value : difference[CandidateWidth-1:0];
+    difference = prefix_subtract(value, multiple);
+    return difference[WideWidth-1] ? difference[CandidateWidth-1:0] : value;
+  endfunction
+
+  function automatic logic below(candidate_t value, candidate_t limit);
+    logic [WideWidth-1:0] difference;
+    difference = prefix_subtract(value, limit);
+    return !difference[WideWidth-1];
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,7 +172,7 @@ module ond_smp_uniform
       for (int slot = 0; slot < NumSlots; slot++) begin
         x1_q[slot] <= take ? stream_i[slot*CandidateWidth+:CandidateWidth] & mask_q : '0;
         x2_q[slot] <= valid1_q ? reduce(x1_q[slot], q4_q) : '0;
-        accept2_q[slot] <= valid1_q && (x1_q[slot] < limit_q);
+        accept2_q[slot] <= valid1_q && below(x1_q[slot], limit_q);
         x3_q[slot] <= valid2_q ? reduce(x2_q[slot], q2_q) : '0;
         accept3_q[slot] <= valid2_q && accept2_q[slot];
         x4_q[slot] <= valid3_q ? coef_t'(reduce(x3_q[slot], q1_q)) : '0;
@@ -153,8 +186,9 @@ module ond_smp_uniform
   end
 
   // LANE FIFOS
-  // Each candidate slot fills its own FIFO. A lane pops from its first FIFO
-  // while that holds a value and from the second otherwise; the values are
+  // Each candidate slot fills its own FIFO. A lane pops its two FIFOs in
+  // turn, falling back to the other one while the preferred one is empty,
+  // so both stay near full and together cover a reseed. The values are
   // independent, so the order does not matter.
   logic  [NumSlots-1:0]                 slot_push;
   logic  [NumSlots-1:0]                 slot_pop;
@@ -162,6 +196,10 @@ module ond_smp_uniform
   logic  [NumSlots-1:0]                 slot_full;
   coef_t [NumSlots-1:0]                 slot_data;
   logic  [NumSlots-1:0][CountWidth-1:0] slot_count;
+  logic  [NumLanes-1:0]                 prefer_second_q;
+  logic  [NumLanes-1:0]                 take_second;
+  logic                                 fresh_prefer_second_q;
+  logic                                 fresh_take_second;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_slot
     assign slot_push[slot] = valid4_q && accept4_q[slot] && !slot_full[slot] && !flush_i;
@@ -187,10 +225,11 @@ module ond_smp_uniform
     localparam int unsigned First = lane * CandidatesPerLane;
     localparam int unsigned Second = First + 1;
 
+    assign take_second[lane] = slot_empty[First] || (prefer_second_q[lane] && !slot_empty[Second]);
     assign r_valid_o[lane] = alive_q && !flush_i && !(slot_empty[First] && slot_empty[Second]);
-    assign slot_pop[First] = r_pop_i[lane] && !flush_i && !slot_empty[First];
-    assign slot_pop[Second] = r_pop_i[lane] && !flush_i && slot_empty[First];
-    assign r_o[lane] = slot_empty[First] ? slot_data[Second] : slot_data[First];
+    assign slot_pop[First] = r_pop_i[lane] && !flush_i && !take_second[lane];
+    assign slot_pop[Second] = r_pop_i[lane] && !flush_i && take_second[lane];
+    assign r_o[lane] = take_second[lane] ? slot_data[Second] : slot_data[First];
   end
 
   // FRESH BIT FIFOS
@@ -221,10 +260,31 @@ module ond_smp_uniform
     );
   end
 
+  assign fresh_take_second = fresh_empty[0] || (fresh_prefer_second_q && !fresh_empty[1]);
   assign fresh_valid_o = alive_q && !flush_i && !(fresh_empty[0] && fresh_empty[1]);
-  assign fresh_pop[0]  = fresh_pop_i && !flush_i && !fresh_empty[0];
-  assign fresh_pop[1]  = fresh_pop_i && !flush_i && fresh_empty[0];
-  assign fresh_o       = fresh_empty[0] ? fresh_data[1] : fresh_data[0];
+  assign fresh_pop[0] = fresh_pop_i && !flush_i && !fresh_take_second;
+  assign fresh_pop[1] = fresh_pop_i && !flush_i && fresh_take_second;
+  assign fresh_o = fresh_take_second ? fresh_data[1] : fresh_data[0];
+
+  // TURN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_second_q       <= '0;
+      fresh_prefer_second_q <= 1'b0;
+    end else if (flush_i) begin
+      prefer_second_q       <= '0;
+      fresh_prefer_second_q <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (r_pop_i[lane]) begin
+          prefer_second_q[lane] <= !take_second[lane];
+        end
+      end
+      if (fresh_pop_i) begin
+        fresh_prefer_second_q <= !fresh_take_second;
+      end
+    end
+  end
 
   // START LEVEL
   logic filled_q;
