@@ -1,0 +1,7 @@
++incdir+../../../../rtl/common
+../../../../rtl/common/ond_fifo.sv
+../../../../rtl/sampler/ond_smp_pkg.sv
+../../../../rtl/sampler/ond_smp_trivium.sv
+../../../../rtl/sampler/ond_smp_prng.sv
+../../../../rtl/sampler/ond_smp_uniform.sv
+tb_uniform.sv
