@@ -5,10 +5,9 @@ module ond_smp_uniform
     parameter int unsigned Depth = 16,  // entries of each FIFO, two per lane
     parameter int unsigned StartLevel = Depth,
     localparam int unsigned NumSlots = NumLanes * CandidatesPerLane,
-    localparam int unsigned WideWidth = CandidateWidth + 1,
     localparam int unsigned CountWidth = $clog2(Depth + 1),
     localparam int unsigned FreshOffset = NumSlots * CandidateWidth,
-    localparam int unsigned SettleCycles = 3
+    localparam int unsigned SettleCycles = 4
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -30,36 +29,68 @@ module ond_smp_uniform
 
   typedef logic [CandidateWidth-1:0] candidate_t;
 
+  localparam int unsigned NumSteps = 3;
+  localparam int unsigned NumStages = 2 * NumSteps;
+  localparam int unsigned LowWidth = (CandidateWidth + 1) / 2;
+  localparam int unsigned HighWidth = CandidateWidth - LowWidth;
+
+  typedef logic [LowWidth-1:0] low_t;
+  typedef logic [HighWidth-1:0] high_t;
+
   logic                                    alive_q;
 
   // MODULUS MULTIPLES
-  // Derived from cfg_i in two register stages. The candidate pipeline is held
-  // off for SettleCycles after a flush, while they follow a new modulus.
+  // Derived from cfg_i over four register stages, m*q as a carry-save sum
+  // added in two halves. The candidate pipeline is held off for
+  // SettleCycles after a flush, while they follow a new modulus.
+  logic       [                       1:0] m_q;  // low bits of m, which is 4 to 7
   candidate_t                              mask_q;
   candidate_t                              q1_q;
   candidate_t                              q2_q;
   candidate_t                              q4_q;
-  candidate_t                              partial_q;
+  candidate_t                              sum_q;
+  candidate_t                              carry_q;
+  low_t                                    limit_low_q;
+  logic                                    limit_carry_q;
   candidate_t                              limit_q;
   logic       [$clog2(SettleCycles+1)-1:0] settle_q;
+  candidate_t                              q2_term;
+  candidate_t                              q1_term;
+  logic       [                LowWidth:0] limit_low;
+
+  assign q2_term   = m_q[1] ? q2_q : '0;
+  assign q1_term   = m_q[0] ? q1_q : '0;
+  assign limit_low = {1'b0, sum_q[LowWidth-1:0]} + {1'b0, carry_q[LowWidth-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alive_q   <= 1'b0;
-      mask_q    <= '0;
-      q1_q      <= '0;
-      q2_q      <= '0;
-      q4_q      <= '0;
-      partial_q <= '0;
-      limit_q   <= '0;
+      alive_q       <= 1'b0;
+      m_q           <= '0;
+      mask_q        <= '0;
+      q1_q          <= '0;
+      q2_q          <= '0;
+      q4_q          <= '0;
+      sum_q         <= '0;
+      carry_q       <= '0;
+      limit_low_q   <= '0;
+      limit_carry_q <= 1'b0;
+      limit_q       <= '0;
     end else begin
-      alive_q   <= 1'b1;
-      mask_q    <= candidate_t'((CandidateWidth + 1)'(1) << (6'(cfg_i.k) + 6'd2)) - 1'b1;
-      q1_q      <= candidate_t'(cfg_i.q);
-      q2_q      <= candidate_t'(cfg_i.q) << 1;
-      q4_q      <= candidate_t'(cfg_i.q) << 2;
-      partial_q <= (cfg_i.m[2] ? q4_q : '0) + (cfg_i.m[1] ? q2_q : '0);
-      limit_q   <= partial_q + (cfg_i.m[0] ? q1_q : '0);
+      alive_q <= 1'b1;
+      m_q <= cfg_i.m[1:0];
+      mask_q <= candidate_t'((CandidateWidth + 1)'(1) << (6'(cfg_i.k) + 6'd2)) - 1'b1;
+      q1_q <= candidate_t'(cfg_i.q);
+      q2_q <= candidate_t'(cfg_i.q) << 1;
+      q4_q <= candidate_t'(cfg_i.q) << 2;
+      sum_q <= q4_q ^ q2_term ^ q1_term;
+      carry_q <= ((q4_q & q2_term) | (q4_q & q1_term) | (q2_term & q1_term)) << 1;
+      limit_low_q <= limit_low[LowWidth-1:0];
+      limit_carry_q <= limit_low[LowWidth];
+      limit_q <= {
+        sum_q[CandidateWidth-1:LowWidth] + carry_q[CandidateWidth-1:LowWidth] +
+            HighWidth'(limit_carry_q),
+        limit_low_q
+      };
     end
   end
 
@@ -79,108 +110,116 @@ module ond_smp_uniform
   assign unused_cfg = ^{cfg_i.eta3, cfg_i.log_n};
 
   // CANDIDATE PIPELINE
-  // Stage 1 masks each candidate to k + 2 bits, stage 2 compares it with
-  // m*q and subtracts 4q, stages 3 and 4 subtract 2q and q.
+  // Stage 1 masks each candidate to k + 2 bits. Three steps then subtract
+  // 4q, 2q and q where the result is not negative, the first one also
+  // comparing the candidate with m*q. Every subtraction is split over two
+  // stages at the middle bit, with the borrow registered in between, to keep
+  // each stage near a 17-bit carry chain.
   logic                                              take;
   logic                                              valid1_q;
-  logic                                              valid2_q;
-  logic                                              valid3_q;
-  logic                                              valid4_q;
   candidate_t [         NumSlots-1:0]                x1_q;
-  candidate_t [         NumSlots-1:0]                x2_q;
-  candidate_t [         NumSlots-1:0]                x3_q;
-  coef_t      [         NumSlots-1:0]                x4_q;
-  logic       [         NumSlots-1:0]                accept2_q;
-  logic       [         NumSlots-1:0]                accept3_q;
-  logic       [         NumSlots-1:0]                accept4_q;
   logic       [CandidatesPerLane-1:0][FreshBits-1:0] fresh1_q;
 
+  logic       [        NumStages-1:0]                valid_q;
+  logic       [        NumStages-1:0][ NumSlots-1:0] accept_q;
+  candidate_t [         NumSteps-1:0]                multiple;
+  candidate_t [         NumSteps-1:0][ NumSlots-1:0] step_in;
+  logic       [         NumSteps-1:0]                step_in_valid;
+
+  candidate_t [         NumSteps-1:0][ NumSlots-1:0] low_value_q;
+  low_t       [         NumSteps-1:0][ NumSlots-1:0] low_diff_q;
+  low_t       [         NumSteps-1:0][ NumSlots-1:0] low_diff_d;
+  logic       [         NumSteps-1:0][ NumSlots-1:0] low_borrow_q;
+  logic       [         NumSteps-1:0][ NumSlots-1:0] low_borrow_d;
+  candidate_t [         NumSteps-1:0][ NumSlots-1:0] result_q;
+  candidate_t [         NumSteps-1:0][ NumSlots-1:0] result_d;
+  logic       [         NumSlots-1:0]                limit_borrow_q;
+  logic       [         NumSlots-1:0]                limit_borrow_d;
+  logic       [         NumSlots-1:0]                accept_d;
+
   assign take = stream_valid_i && stream_ready_o && !flush_i && (settle_q == '0);
+  assign multiple = {q1_q, q2_q, q4_q};
 
-  // The carry network is written out as a Kogge-Stone tree, because
-  // synthesis built ripple chains here that left too little slack.
-  function automatic logic [WideWidth-1:0] prefix_subtract(candidate_t lhs, candidate_t rhs);
-    candidate_t generate_bits;
-    candidate_t propagate_bits;
-    candidate_t next_generate;
-    candidate_t next_propagate;
-    generate_bits = lhs & ~rhs;
-    propagate_bits = lhs ^ ~rhs;
-    generate_bits[0] = generate_bits[0] | propagate_bits[0];
-    for (int unsigned span = 1; span < CandidateWidth; span = span * 2) begin
-      next_generate  = generate_bits;
-      next_propagate = propagate_bits;
-      for (int unsigned index = span; index < CandidateWidth; index++) begin
-        next_generate[index] = generate_bits[index] |
-            (propagate_bits[index] & generate_bits[index-span]);
-        next_propagate[index] = propagate_bits[index] & propagate_bits[index-span];
-      end
-      generate_bits  = next_generate;
-      propagate_bits = next_propagate;
+  always_comb begin
+    step_in_valid[0] = valid1_q;
+    step_in[0] = x1_q;
+    for (int step = 1; step < NumSteps; step++) begin
+      step_in_valid[step] = valid_q[2*step-1];
+      step_in[step] = result_q[step-1];
     end
-    return {
-      generate_bits[CandidateWidth-1], (lhs ^ ~rhs) ^ {generate_bits[CandidateWidth-2:0], 1'b1}
-    };
-  endfunction
+  end
 
-  // value - multiple where that is not negative, else value
-  function automatic candidate_t reduce(candidate_t value, candidate_t multiple);
-    logic [WideWidth-1:0] difference;
-    difference = prefix_subtract(value, multiple);
-    return difference[WideWidth-1] ? difference[CandidateWidth-1:0] : value;
-  endfunction
-
-  function automatic logic below(candidate_t value, candidate_t limit);
-    logic [WideWidth-1:0] difference;
-    difference = prefix_subtract(value, limit);
-    return !difference[WideWidth-1];
-  endfunction
+  // Halves of each subtraction
+  always_comb begin
+    for (int step = 0; step < NumSteps; step++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        logic [HighWidth:0] high;
+        {low_borrow_d[step][slot], low_diff_d[step][slot]} =
+            {1'b0, step_in[step][slot][LowWidth-1:0]} - {1'b0, multiple[step][LowWidth-1:0]};
+        high = {1'b0, low_value_q[step][slot][CandidateWidth-1:LowWidth]} -
+            {1'b0, multiple[step][CandidateWidth-1:LowWidth]} -
+            (HighWidth + 1)'(low_borrow_q[step][slot]);
+        result_d[step][slot] = high[HighWidth] ? low_value_q[step][slot] :
+            {high[HighWidth-1:0], low_diff_q[step][slot]};
+      end
+    end
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      logic [ LowWidth:0] compare_low;
+      logic [HighWidth:0] compare_high;
+      compare_low = {1'b0, x1_q[slot][LowWidth-1:0]} - {1'b0, limit_q[LowWidth-1:0]};
+      limit_borrow_d[slot] = compare_low[LowWidth];
+      compare_high = {1'b0, low_value_q[0][slot][CandidateWidth-1:LowWidth]} -
+          {1'b0, limit_q[CandidateWidth-1:LowWidth]} - (HighWidth + 1)'(limit_borrow_q[slot]);
+      accept_d[slot] = compare_high[HighWidth];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid1_q  <= 1'b0;
-      valid2_q  <= 1'b0;
-      valid3_q  <= 1'b0;
-      valid4_q  <= 1'b0;
-      x1_q      <= '0;
-      x2_q      <= '0;
-      x3_q      <= '0;
-      x4_q      <= '0;
-      accept2_q <= '0;
-      accept3_q <= '0;
-      accept4_q <= '0;
-      fresh1_q  <= '0;
+      valid1_q       <= 1'b0;
+      x1_q           <= '0;
+      fresh1_q       <= '0;
+      valid_q        <= '0;
+      accept_q       <= '0;
+      low_value_q    <= '0;
+      low_diff_q     <= '0;
+      low_borrow_q   <= '0;
+      result_q       <= '0;
+      limit_borrow_q <= '0;
     end else if (flush_i) begin
-      valid1_q  <= 1'b0;
-      valid2_q  <= 1'b0;
-      valid3_q  <= 1'b0;
-      valid4_q  <= 1'b0;
-      x1_q      <= '0;
-      x2_q      <= '0;
-      x3_q      <= '0;
-      x4_q      <= '0;
-      accept2_q <= '0;
-      accept3_q <= '0;
-      accept4_q <= '0;
-      fresh1_q  <= '0;
+      valid1_q       <= 1'b0;
+      x1_q           <= '0;
+      fresh1_q       <= '0;
+      valid_q        <= '0;
+      accept_q       <= '0;
+      low_value_q    <= '0;
+      low_diff_q     <= '0;
+      low_borrow_q   <= '0;
+      result_q       <= '0;
+      limit_borrow_q <= '0;
     end else begin
       valid1_q <= take;
-      valid2_q <= valid1_q;
-      valid3_q <= valid2_q;
-      valid4_q <= valid3_q;
+      valid_q  <= {valid_q[NumStages-2:0], valid1_q};
 
       for (int slot = 0; slot < NumSlots; slot++) begin
         x1_q[slot] <= take ? stream_i[slot*CandidateWidth+:CandidateWidth] & mask_q : '0;
-        x2_q[slot] <= valid1_q ? reduce(x1_q[slot], q4_q) : '0;
-        accept2_q[slot] <= valid1_q && below(x1_q[slot], limit_q);
-        x3_q[slot] <= valid2_q ? reduce(x2_q[slot], q2_q) : '0;
-        accept3_q[slot] <= valid2_q && accept2_q[slot];
-        x4_q[slot] <= valid3_q ? coef_t'(reduce(x3_q[slot], q1_q)) : '0;
-        accept4_q[slot] <= valid3_q && accept3_q[slot];
       end
-
       for (int part = 0; part < CandidatesPerLane; part++) begin
         fresh1_q[part] <= take ? stream_i[FreshOffset+part*FreshBits+:FreshBits] : '0;
+      end
+
+      for (int step = 0; step < NumSteps; step++) begin
+        low_value_q[step]  <= step_in_valid[step] ? step_in[step] : '0;
+        low_diff_q[step]   <= step_in_valid[step] ? low_diff_d[step] : '0;
+        low_borrow_q[step] <= step_in_valid[step] ? low_borrow_d[step] : '0;
+        result_q[step]     <= valid_q[2*step] ? result_d[step] : '0;
+      end
+
+      limit_borrow_q <= valid1_q ? limit_borrow_d : '0;
+      accept_q[0]    <= '0;
+      accept_q[1]    <= valid_q[0] ? accept_d : '0;
+      for (int stage = 2; stage < NumStages; stage++) begin
+        accept_q[stage] <= accept_q[stage-1];
       end
     end
   end
@@ -202,7 +241,8 @@ module ond_smp_uniform
   logic                                 fresh_take_second;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_slot
-    assign slot_push[slot] = valid4_q && accept4_q[slot] && !slot_full[slot] && !flush_i;
+    assign slot_push[slot] = valid_q[NumStages-1] && accept_q[NumStages-1][slot] &&
+        !slot_full[slot] && !flush_i;
 
     ond_fifo #(
         .Width($bits(coef_t)),
@@ -212,7 +252,7 @@ module ond_smp_uniform
         .rst_ni (rst_ni),
         .clear_i(flush_i),
         .push_i (slot_push[slot]),
-        .data_i (x4_q[slot]),
+        .data_i (coef_t'(result_q[NumSteps-1][slot])),
         .pop_i  (slot_pop[slot]),
         .data_o (slot_data[slot]),
         .empty_o(slot_empty[slot]),
@@ -323,6 +363,6 @@ module ond_smp_uniform
     `OND_ASSERT_KNOWN(UniformValueKnown, r_valid_o[lane], r_o[lane])
   end
   `OND_COVER(UniformLaneFallsBack, r_pop_i[0] && slot_empty[0] && !slot_empty[1])
-  `OND_COVER(UniformCandidateRejected, valid4_q && !accept4_q[0])
+  `OND_COVER(UniformCandidateRejected, valid_q[NumStages-1] && !accept_q[NumStages-1][0])
 
 endmodule
