@@ -4,9 +4,9 @@ module tb_uniform;
 
   localparam int unsigned Depth = 16;
   localparam int unsigned NumSlots = NumLanes * CandidatesPerLane;
-  localparam int unsigned CandidateLatency = 4;  // take edge to push edge
+  localparam int unsigned CandidateLatency = 7;  // take edge to push edge
   localparam int unsigned FreshLatency = 1;
-  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleCycles = 4;
   localparam int unsigned TimeoutCycles = 2000000;
   localparam int unsigned ChiSquareSamples = 20000;
 
