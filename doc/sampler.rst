@@ -66,6 +66,15 @@ port                     dir    description
 ``irq_o``                out    level interrupt
 =======================  =====  ================================================
 
+The AXI4-Lite ready outputs rise in the second cycle after reset ends, so an
+access offered in the first cycle waits one cycle. A write to CTRL that sets
+ENABLE is checked over four cycles (range and k, then 5q, 6q and 7q, then
+their compare with 2^(k+2), then the update), and its write response follows
+the check. m is the largest of 5, 6 and 7 whose multiple of q does not exceed
+2^(k+2), else 4. ``start_o`` and ``enable_o`` rise in the same cycle. A CTRL
+write whose byte 0 is not enabled has no effect. ``ERROR_COUNT`` and
+``LAST_ERROR`` take an event only when ``event_i.poly_done`` is set.
+
 The AXI4-Lite port takes one write and one read at a time, and its address and
 data channels may arrive in any order. Every handshake on the stream and
 entropy ports follows the valid/ready rules of AXI4-Stream: a beat offered on
@@ -262,6 +271,15 @@ port                  dir    description
 ``irq_o``             out    interrupt
 ====================  =====  ==========================================================
 
+The AXI4-Lite ready outputs rise in the second cycle after reset ends, so an
+access offered in the first cycle waits one cycle. A write to CTRL that sets
+ENABLE is checked over four cycles (range and k, then 5q, 6q and 7q, then
+their compare with 2^(k+2), then the update), and its write response follows
+the check. m is the largest of 5, 6 and 7 whose multiple of q does not exceed
+2^(k+2), else 4. ``start_o`` and ``enable_o`` rise in the same cycle. A CTRL
+write whose byte 0 is not enabled has no effect. ``ERROR_COUNT`` and
+``LAST_ERROR`` take an event only when ``event_i.poly_done`` is set.
+
 ``ond_smp_prng``
 
 ====================  =====  ==========================================================
@@ -274,6 +292,23 @@ port                  dir    description
 ``stream_ready_i``    in     keystream bits taken
 ``stream_o[255:0]``   out    keystream bits of the four instances
 ====================  =====  ==========================================================
+
+Entropy words are taken whenever fewer than five are held and ``clear_i`` is
+low. Word w fills bits 32w+31 to 32w of a 160-bit seed. Bits 79:0 are the key
+and bits 159:80 the IV. Key bit j is loaded into Trivium state bit s(j+1) and
+IV bit j into s(j+94), and instance i takes the IV XOR i. Bit 64i+j of
+``stream_o`` is keystream bit j of instance i in that cycle. With this
+mapping, instance 0 gives the published eSTREAM Trivium vectors when the seed
+is built from their key and IV strings, as ``dv/scripts/smp_trivium.py`` does.
+
+* ``reseed_i`` ends the current stream at once. The seed is loaded as soon
+  as all five words are held, possibly in the same cycle, and the held words
+  are then zeroed so that the next seed can be taken.
+* The 1,152 warm-up steps take the 18 cycles after the load. With the seed
+  already held, the keystream pauses for exactly 18 cycles at a reseed.
+* A reseed during the warm-up restarts it with the next seed.
+* The state advances only while ``stream_valid_o`` and ``stream_ready_i``
+  are both high, so no keystream bit is offered twice.
 
 ``ond_smp_uniform``
 
@@ -291,6 +326,31 @@ port                    dir    description
 ``fresh_o[7:0]``        out    fresh bits
 ``filled_o``            out    every FIFO is at its start level
 ======================  =====  ========================================================
+
+The uniform source takes the keystream in every cycle it is valid. Candidate
+slot c (0 to 5) is ``stream_i[33c+32:33c]`` masked to k+2 bits, and lane j
+uses slots 2j and 2j+1. Bits 205:198 and 213:206 are two bytes of fresh bits.
+The remaining 42 bits are not used.
+
+* After the mask stage, three steps subtract 4q, 2q and q where the result
+  is not negative. The first also compares the candidate with m*q. Every
+  subtraction is split over two stages, so an accepted candidate reaches its
+  FIFO seven cycles after the keystream word is taken.
+* Each slot and each fresh byte has its own 16-entry FIFO (``ond_fifo``). A
+  lane pops its two FIFOs in turn, and takes the other one while its turn's
+  FIFO is empty. An accepted candidate whose FIFO is full is dropped.
+* ``filled_o`` is high while all eight FIFOs are full.
+* ``flush_i`` empties every FIFO and the pipeline in one cycle and zeroes the
+  pipeline registers. The storage of the FIFOs keeps unused values, which are
+  never offered again. Candidates are taken from the fifth cycle after a
+  flush on, once the multiples of q follow ``cfg_i``.
+
+A reseed stops the keystream for 18 cycles. Every lane then holds up to 32
+values against a demand of one a cycle, and the supply of two candidates a
+cycle, of which at least 80 % are accepted, refills them within the
+polynomial. The uniform source's unit test finds no missing value at full
+demand with a reseed every 256 cycles, for q of 17, 27, 97, 3,329,
+8,380,417, 2^30 + 1, 1,717,986,919 and 2^31 - 1.
 
 ``ond_smp_unpack``
 
