@@ -8,5 +8,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ond_pkg.sv"
 // their file names.
 lint_off -rule DECLFILENAME -file "*fakeregfile_128x64.sv"
 lint_off -rule DECLFILENAME -file "*fakeram7_2048x39.sv"
-// The sampler's units share one package and each uses only part of it.
-lint_off -rule UNUSEDPARAM -file "*rtl/sampler/ond_smp_pkg.sv"
