@@ -139,13 +139,45 @@ top: $(TOP_LOGS)
 start: $(START_LOGS)
 	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(START_LOGS)
 
-test: $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) vectors
-	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS)
+# SAMPLER UNITS
+# unit:testbench:module, each run plainly and from random register contents
+SAMPLER_UNIT_TESTS := prng:tb_prng:ond_smp_prng \
+                      uniform:tb_uniform:ond_smp_uniform \
+                      regs:tb_regs:ond_smp_regs
+SAMPLER_START      := ember:4711
+
+define sampler_unit_rule
+$(TEST_DIR)/sampler/unit_$(1).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler unit $(1)"
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) > $$@ 2>&1; \
+	  echo $$$$? > $$@.rc
+$(TEST_DIR)/sampler/unit_$(1).$(word 1,$(subst :, ,$(SAMPLER_START))).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler unit $(1) (random start $(word 1,$(subst :, ,$(SAMPLER_START))))"
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) \
+	  $(SIM_RANDOM)$(word 2,$(subst :, ,$(SAMPLER_START))) $(SIM_RANDOM_SCOPE) $(3) > $$@ 2>&1; \
+	  echo $$$$? > $$@.rc
+SAMPLER_UNIT_LOGS += $(TEST_DIR)/sampler/unit_$(1).log \
+                     $(TEST_DIR)/sampler/unit_$(1).$(word 1,$(subst :, ,$(SAMPLER_START))).log
+endef
+
+sampler_field = $(word $(1),$(subst :, ,$(2)))
+$(foreach triple,$(SAMPLER_UNIT_TESTS),$(eval $(call sampler_unit_rule,$(call sampler_field,1,$(triple)),$(call sampler_field,2,$(triple)),$(call sampler_field,3,$(triple)))))
+
+.PHONY: sampler-unit
+sampler-unit: $(SAMPLER_UNIT_LOGS)
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(SAMPLER_UNIT_LOGS)
+
+test: $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) $(SAMPLER_UNIT_LOGS) vectors
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) \
+	  $(SAMPLER_UNIT_LOGS)
 
 # The committed vector files must match what their generator writes
 vectors:
 	@mkdir -p $(BUILD_DIR)/vectors
 	$(PYTHON) dv/scripts/gen_vectors.py --out $(BUILD_DIR)/vectors
+	$(PYTHON) dv/scripts/smp_trivium.py --out $(BUILD_DIR)/vectors
 	diff -r -q $(BUILD_DIR)/vectors dv/tests/cases
 
 # COVERAGE
