@@ -221,7 +221,7 @@ module ond_smp_regs
       // channel capture
       if (s_axil_awvalid_i && s_axil_awready_o) begin
         aw_held_q <= 1'b1;
-        aw_addr_q <= s_axil_awaddr_i;
+        aw_addr_q <= {s_axil_awaddr_i[LiteAddrWidth-1:2], 2'b00};
       end
       if (s_axil_wvalid_i && s_axil_wready_o) begin
         w_held_q <= 1'b1;
@@ -330,7 +330,9 @@ module ond_smp_regs
 
   always_comb begin
     read_data = '0;
-    unique case (smp_reg_e'(s_axil_araddr_i))
+    unique case (smp_reg_e'({
+      s_axil_araddr_i[LiteAddrWidth-1:2], 2'b00
+    }))
       RegId:         read_data = SamplerId;
       RegCtrl:       read_data[CtrlEnable] = enable_q;
       RegConfig:     read_data = {20'd0, log2n_q, 6'd0, eta_q};
@@ -391,6 +393,9 @@ module ond_smp_regs
   `OND_ASSERT(RegsNoStartAndAbort, !(start_o && abort_o))
   `OND_ASSERT(RegsConfigStableWhileEnabled, enable_o && !start_o |-> $stable(cfg_o))
   `OND_ASSERT_KNOWN(RegsIrqKnown, 1'b1, irq_o)
+  `OND_ASSERT_KNOWN(RegsAwKnown, s_axil_awvalid_i && s_axil_awready_o, s_axil_awaddr_i)
+  `OND_ASSERT_KNOWN(RegsArKnown, s_axil_arvalid_i && s_axil_arready_o, s_axil_araddr_i)
+  `OND_ASSERT_KNOWN(RegsWKnown, s_axil_wvalid_i && s_axil_wready_o, s_axil_wstrb_i)
   `OND_COVER(RegsConfigRefused, config_error)
   `OND_COVER(
       RegsLockedWrite,
