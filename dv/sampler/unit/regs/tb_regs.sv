@@ -299,6 +299,7 @@ module tb_regs;
     expect_write(8'h40, 32'hFFFF_FFFF, 2'b00, "unmapped write");
     expect_write(RegId, 32'h0, 2'b00, "ID write ignored");
     expect_read(RegId, SamplerId, "ID kept");
+    expect_read(8'h0E, 32'hD01, "address bits 1:0 ignored");
 
     // k and m for edge and random moduli
     enable_with(17, 2, 8, 1);
