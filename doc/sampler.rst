@@ -83,8 +83,8 @@ entropy ports follows the valid/ready rules of AXI4-Stream: a beat offered on
 Registers
 ---------
 
-All registers are 32 bits wide. Reads of unmapped offsets return 0 with OKAY,
-and writes to them are ignored. Partial writes update only the enabled bytes.
+All registers are 32 bits wide. Address bits 1:0 are ignored. Reads of
+unmapped offsets return 0 with OKAY, and writes to them are ignored. Partial writes update only the enabled bytes.
 
 =======  ============  ======  ==========  ====================================================
 offset   name          access  reset       fields
