@@ -84,7 +84,8 @@ Registers
 ---------
 
 All registers are 32 bits wide. Address bits 1:0 are ignored. Reads of
-unmapped offsets return 0 with OKAY, and writes to them are ignored. Partial writes update only the enabled bytes.
+unmapped offsets return 0 with OKAY, and writes to them are ignored. Partial
+writes update only the enabled bytes.
 
 =======  ============  ======  ==========  ====================================================
 offset   name          access  reset       fields
@@ -348,9 +349,9 @@ The remaining 42 bits are not used.
 A reseed stops the keystream for 18 cycles. Every lane then holds up to 32
 values against a demand of one a cycle, and the supply of two candidates a
 cycle, of which at least 80 % are accepted, refills them within the
-polynomial. The uniform source's unit test finds no missing value at full
-demand with a reseed every 256 cycles, for q of 17, 27, 97, 3,329,
-8,380,417, 2^30 + 1, 1,717,986,919 and 2^31 - 1.
+polynomial. The uniform source's unit test (``make sampler-unit``) finds no
+missing value at full demand with a reseed every 256 cycles, for q of 17,
+27, 97, 3,329, 8,380,417, 2^30 + 1, 1,717,986,919 and 2^31 - 1.
 
 ``ond_smp_unpack``
 
