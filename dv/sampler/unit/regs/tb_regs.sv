@@ -392,6 +392,26 @@ module tb_regs;
     check(!irq, "DONE cleared");
     expect_read(RegIrqStatus, 32'h2, "ERROR kept");
 
+    // an event in the cycle of a W1C write wins over the clear
+    expect_write(RegIrqStatus, 32'h3, 2'b00, "clear before the race");
+    read(RegPolyCount, data);
+    fork
+      begin
+        @(negedge clk);
+        while (!(dut.write_go && dut.aw_addr_q == RegIrqStatus)) begin
+          @(negedge clk);
+        end
+        event_in.poly_done = 1'b1;
+        event_in.error = SmpErrLong;
+        @(negedge clk);
+        event_in = '0;
+      end
+      write(RegIrqStatus, 32'h3, 4'hF, response);
+    join
+    expect_read(RegIrqStatus, 32'h3, "event beside W1C kept");
+    expect_read(RegPolyCount, data + 1, "event beside W1C counted");
+    expect_read(RegStatus, {25'd0, 3'(SmpErrLong), 4'd0}, "LAST_ERROR LONG");
+
     // reset in mid-transfer
     @(negedge clk);
     awaddr = RegModulus;
