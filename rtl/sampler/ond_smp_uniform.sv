@@ -35,7 +35,6 @@ module ond_smp_uniform
   localparam int unsigned HighWidth = CandidateWidth - LowWidth;
 
   typedef logic [LowWidth-1:0] low_t;
-  typedef logic [HighWidth-1:0] high_t;
 
   logic                                    alive_q;
 
@@ -121,7 +120,7 @@ module ond_smp_uniform
   logic       [CandidatesPerLane-1:0][FreshBits-1:0] fresh1_q;
 
   logic       [        NumStages-1:0]                valid_q;
-  logic       [        NumStages-1:0][ NumSlots-1:0] accept_q;
+  logic       [        NumStages-1:1][ NumSlots-1:0] accept_q;  // from the m*q compare on
   candidate_t [         NumSteps-1:0]                multiple;
   candidate_t [         NumSteps-1:0][ NumSlots-1:0] step_in;
   logic       [         NumSteps-1:0]                step_in_valid;
@@ -216,7 +215,6 @@ module ond_smp_uniform
       end
 
       limit_borrow_q <= valid1_q ? limit_borrow_d : '0;
-      accept_q[0]    <= '0;
       accept_q[1]    <= valid_q[0] ? accept_d : '0;
       for (int stage = 2; stage < NumStages; stage++) begin
         accept_q[stage] <= accept_q[stage-1];
