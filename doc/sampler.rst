@@ -66,19 +66,12 @@ port                     dir    description
 ``irq_o``                out    level interrupt
 =======================  =====  ================================================
 
-The AXI4-Lite ready outputs rise in the second cycle after reset ends, so an
-access offered in the first cycle waits one cycle. A write to CTRL that sets
-ENABLE is checked over four cycles (range and k, then 5q, 6q and 7q, then
-their compare with 2^(k+2), then the update), and its write response follows
-the check. m is the largest of 5, 6 and 7 whose multiple of q does not exceed
-2^(k+2), else 4. ``start_o`` and ``enable_o`` rise in the same cycle. A CTRL
-write whose byte 0 is not enabled has no effect. ``ERROR_COUNT`` and
-``LAST_ERROR`` take an event only when ``event_i.poly_done`` is set.
-
 The AXI4-Lite port takes one write and one read at a time, and its address and
-data channels may arrive in any order. Every handshake on the stream and
-entropy ports follows the valid/ready rules of AXI4-Stream: a beat offered on
-``out_valid_o`` stays, unchanged, until it is taken.
+data channels may arrive in any order. Its ready outputs rise in the second
+cycle after reset ends, so an access offered in the first cycle waits one
+cycle. Every handshake on the stream and entropy ports follows the valid/ready
+rules of AXI4-Stream: a beat offered on ``out_valid_o`` stays, unchanged, until
+it is taken.
 
 Registers
 ---------
@@ -272,14 +265,13 @@ port                  dir    description
 ``irq_o``             out    interrupt
 ====================  =====  ==========================================================
 
-The AXI4-Lite ready outputs rise in the second cycle after reset ends, so an
-access offered in the first cycle waits one cycle. A write to CTRL that sets
-ENABLE is checked over four cycles (range and k, then 5q, 6q and 7q, then
-their compare with 2^(k+2), then the update), and its write response follows
-the check. m is the largest of 5, 6 and 7 whose multiple of q does not exceed
-2^(k+2), else 4. ``start_o`` and ``enable_o`` rise in the same cycle. A CTRL
-write whose byte 0 is not enabled has no effect. ``ERROR_COUNT`` and
-``LAST_ERROR`` take an event only when ``event_i.poly_done`` is set.
+A write to CTRL that sets ENABLE is checked over four cycles (range and k,
+then 5q, 6q and 7q, then their compare with 2^(k+2), then the update), and its
+write response follows the check. m is the largest of 5, 6 and 7 whose
+multiple of q does not exceed 2^(k+2), else 4. ``start_o`` and ``enable_o``
+rise in the same cycle. A CTRL write whose byte 0 is not enabled has no
+effect. ``ERROR_COUNT`` and ``LAST_ERROR`` take an event only when
+``event_i.poly_done`` is set.
 
 ``ond_smp_prng``
 
