@@ -223,10 +223,10 @@ module ond_smp_uniform
   end
 
   // LANE FIFOS
-  // Each candidate slot fills its own FIFO. A lane pops its two FIFOs in
-  // turn, falling back to the other one while the preferred one is empty,
-  // so both stay near full and together cover a reseed. The values are
-  // independent, so the order does not matter.
+  // Each candidate slot fills its own FIFO, whose flush also zeroes its
+  // entries. A lane pops its two FIFOs in turn, falling back to the other
+  // one while the preferred one is empty, so both stay near full and together
+  // cover a reseed. The values are independent, so the order does not matter.
   logic  [NumSlots-1:0]                 slot_push;
   logic  [NumSlots-1:0]                 slot_pop;
   logic  [NumSlots-1:0]                 slot_empty;
@@ -242,7 +242,7 @@ module ond_smp_uniform
     assign slot_push[slot] = valid_q[NumStages-1] && accept_q[NumStages-1][slot] &&
         !slot_full[slot] && !flush_i;
 
-    ond_fifo #(
+    ond_smp_fifo #(
         .Width($bits(coef_t)),
         .Depth(Depth)
     ) u_fifo (
@@ -281,7 +281,7 @@ module ond_smp_uniform
   for (genvar part = 0; part < CandidatesPerLane; part++) begin : gen_fresh
     assign fresh_push[part] = valid1_q && !fresh_full[part] && !flush_i;
 
-    ond_fifo #(
+    ond_smp_fifo #(
         .Width(FreshBits),
         .Depth(Depth)
     ) u_fifo (
