@@ -350,6 +350,14 @@ module tb_uniform;
     check(statistic < limit, $sformatf("q %0d values uniform", q));
   endtask
 
+  // Every FIFO entry, read through the hierarchy
+  function automatic bit storage_zero();
+    return dut.gen_slot[0].u_fifo.storage_q == '0 && dut.gen_slot[1].u_fifo.storage_q == '0 &&
+        dut.gen_slot[2].u_fifo.storage_q == '0 && dut.gen_slot[3].u_fifo.storage_q == '0 &&
+        dut.gen_slot[4].u_fifo.storage_q == '0 && dut.gen_slot[5].u_fifo.storage_q == '0 &&
+        dut.gen_fresh[0].u_fifo.storage_q == '0 && dut.gen_fresh[1].u_fifo.storage_q == '0;
+  endfunction
+
   // TESTS
   int unsigned moduli[] = '{17, 27, 97, 3329, 8380417, 1073741825, 1717986919, 2147483647};
 
@@ -390,12 +398,14 @@ module tb_uniform;
     reseed = 1'b0;
     entropy_gaps = 1'b0;
 
-    // a flush in mid-stream empties everything at once
+    // a flush in mid-stream empties everything at once and zeroes the entries
     @(negedge clk);
+    check(!storage_zero(), "entries held before the flush");
     flush = 1'b1;
     @(posedge clk);
     #1;
     check(r_valid == '0 && !fresh_valid && !filled, "flush hides every value");
+    check(storage_zero(), "flush zeroes every FIFO entry");
     @(negedge clk);
     flush = 1'b0;
     @(posedge clk);
@@ -414,6 +424,20 @@ module tb_uniform;
     // distribution of one lane, chi-square at 0.1 % for q - 1 degrees
     distribution(17, 39.25);
     distribution(97, 140.0);
+
+    // the clear while idle: generator cleared and the uniform source flushed
+    consume = 1'b0;
+    repeat (40) @(negedge clk);
+    check(!storage_zero(), "entries held before the idle clear");
+    prng_clear = 1'b1;
+    flush = 1'b1;
+    repeat (3) @(negedge clk);
+    check(storage_zero(), "idle clear zeroes every FIFO entry");
+    check(u_prng.seed_q == '0 && !stream_valid, "idle clear zeroes the held seed");
+    check(dut.x1_q == '0 && dut.low_value_q == '0 && dut.result_q == '0,
+          "idle clear zeroes the candidate pipeline");
+    prng_clear = 1'b0;
+    flush = 1'b0;
 
     // reset in mid-stream, then an access in the first cycle after it
     pop_gaps = 1'b0;
