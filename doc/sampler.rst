@@ -329,14 +329,14 @@ The remaining 42 bits are not used.
   is not negative. The first also compares the candidate with m*q. Every
   subtraction is split over two stages, so an accepted candidate reaches its
   FIFO seven cycles after the keystream word is taken.
-* Each slot and each fresh byte has its own 16-entry FIFO (``ond_fifo``). A
-  lane pops its two FIFOs in turn, and takes the other one while its turn's
+* Each slot and each fresh byte has its own 16-entry FIFO (``ond_smp_fifo``).
+  A lane pops its two FIFOs in turn, and takes the other one while its turn's
   FIFO is empty. An accepted candidate whose FIFO is full is dropped.
 * ``filled_o`` is high while all eight FIFOs are full.
-* ``flush_i`` empties every FIFO and the pipeline in one cycle and zeroes the
-  pipeline registers. The storage of the FIFOs keeps unused values, which are
-  never offered again. Candidates are taken from the fifth cycle after a
-  flush on, once the multiples of q follow ``cfg_i``.
+* ``flush_i`` empties every FIFO and the pipeline in one cycle, and zeroes
+  every FIFO entry and pipeline register, so no mask is left once the block
+  is idle with ENABLE clear. Candidates are taken from the fifth cycle after
+  a flush on, once the multiples of q follow ``cfg_i``.
 
 A reseed stops the keystream for 18 cycles. Every lane then holds up to 32
 values against a demand of one a cycle, and the supply of two candidates a
