@@ -64,12 +64,12 @@ module tb_prng;
   );
 
   // EXPECTED VALUES
-  logic [EntropyWidth-1:0] seeds  [NumCases*SeedWords];
-  logic [ StreamWidth-1:0] streams[NumCases*CyclesPerCase];
+  logic [EntropyWidth-1:0] seeds         [    NumCases*SeedWords];
+  logic [ StreamWidth-1:0] streams       [NumCases*CyclesPerCase];
 
   // ENTROPY SOURCE
   // Offers words from a queue, with random idle cycles while gaps are on.
-  logic [EntropyWidth-1:0] entropy_queue[$];
+  logic [EntropyWidth-1:0] entropy_queue [                     $];
   int                      entropy_taken;
   bit                      entropy_gaps;
 
@@ -123,9 +123,13 @@ module tb_prng;
     while (taken < CyclesPerCase) begin
       @(posedge clk);
       if (stream_valid && stream_ready) begin
-        check(stream === streams[index*CyclesPerCase+taken],
-              $sformatf("%s cycle %0d stream %h expected %h", name, taken, stream,
-                        streams[index*CyclesPerCase+taken]));
+        check(stream === streams[index*CyclesPerCase+taken], $sformatf(
+              "%s cycle %0d stream %h expected %h",
+              name,
+              taken,
+              stream,
+              streams[index*CyclesPerCase+taken]
+              ));
         taken++;
       end
     end
@@ -180,7 +184,7 @@ module tb_prng;
 
     for (int unsigned index = 1; index < NumCases; index++) begin
       entropy_gaps = (index % 2) == 0;
-      stream_gaps = index >= 3;
+      stream_gaps  = index >= 3;
       pulse_reseed();
       check(!stream_valid, $sformatf("stream stopped by reseed %0d", index));
       if (index + 1 < NumCases) begin
@@ -190,7 +194,7 @@ module tb_prng;
     end
 
     // a reseed waits for all five words of its seed
-    stream_gaps = 1'b0;
+    stream_gaps  = 1'b0;
     entropy_gaps = 1'b0;
     wait (entropy_queue.size() == 0);
     pulse_reseed();

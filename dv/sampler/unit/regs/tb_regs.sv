@@ -118,17 +118,17 @@ module tb_regs;
     bit w_fire;
     order = $urandom_range(2);
     @(negedge clk);
-    awaddr = address;
-    wdata = data;
-    wstrb = strobes;
+    awaddr  = address;
+    wdata   = data;
+    wstrb   = strobes;
     awvalid = (order != 2);
-    wvalid = (order != 1);
-    bready = 1'b0;
+    wvalid  = (order != 1);
+    bready  = 1'b0;
     aw_done = 1'b0;
-    w_done = 1'b0;
+    w_done  = 1'b0;
     while (!aw_done || !w_done) begin
       aw_fire = awvalid && awready;
-      w_fire = wvalid && wready;
+      w_fire  = wvalid && wready;
       @(posedge clk);
       #1;
       if (aw_fire) begin
@@ -190,8 +190,8 @@ module tb_regs;
                               string what);
     logic [1:0] response;
     write(address, data, 4'hF, response);
-    check(response === expected, $sformatf("%s: response %0d expected %0d", what, response,
-                                           expected));
+    check(response === expected, $sformatf("%s: response %0d expected %0d", what, response, expected
+          ));
   endtask
 
   task automatic send_event(bit done, smp_error_e kind);
@@ -227,8 +227,10 @@ module tb_regs;
       k = bit_length(q);
       check(starts == starts_before + 1, $sformatf("q %0d gives one start", q));
       check(enable, "ENABLE set");
-      check(start_cfg.q == q[30:0] && start_cfg.eta3 == (eta == 3) &&
-            start_cfg.log_n == 2'(log2n - 8), "configuration at start");
+      check(
+          start_cfg.q == q[30:0] && start_cfg.eta3 == (eta == 3) &&
+            start_cfg.log_n == 2'(log2n - 8),
+          "configuration at start");
       check(start_cfg.k == 5'(k), $sformatf("q %0d: k %0d expected %0d", q, start_cfg.k, k));
       check(start_cfg.m == 3'((u64_t'(1) << (k + 2)) / u64_t'(q)), $sformatf(
             "q %0d: m %0d expected %0d", q, start_cfg.m, (u64_t'(1) << (k + 2)) / u64_t'(q)));
@@ -244,7 +246,7 @@ module tb_regs;
   endtask
 
   // TESTS
-  logic [1:0] response;
+  logic [ 1:0] response;
   logic [31:0] data;
 
   initial begin
@@ -267,10 +269,10 @@ module tb_regs;
 
     // an access in the first cycle after reset
     @(negedge clk);
-    rst_n = 1'b1;
-    araddr = RegId;
+    rst_n   = 1'b1;
+    araddr  = RegId;
     arvalid = 1'b1;
-    rready = 1'b1;
+    rready  = 1'b1;
     @(posedge clk);
     while (!arready) begin
       @(posedge clk);
@@ -346,7 +348,7 @@ module tb_regs;
     expect_read(RegModulus, 32'd3329, "MODULUS kept");
     expect_read(RegConfig, 32'h903, "CONFIG kept");
     ready = 1'b1;
-    busy = 1'b1;
+    busy  = 1'b1;
     expect_read(RegStatus, 32'h3, "BUSY and READY");
     expect_write(RegCtrl, 32'h0, 2'b00, "ENABLE cleared while busy");
     expect_read(RegStatus, 32'h1, "READY needs ENABLE");
@@ -414,10 +416,10 @@ module tb_regs;
 
     // reset in mid-transfer
     @(negedge clk);
-    awaddr = RegModulus;
+    awaddr  = RegModulus;
     awvalid = 1'b1;
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     awvalid = 1'b0;
     @(posedge clk);
     #1;

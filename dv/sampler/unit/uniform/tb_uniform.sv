@@ -41,23 +41,23 @@ module tb_uniform;
   endfunction
 
   // DEVICE UNDER TEST
-  logic                                prng_clear;
-  logic                                reseed;
-  logic                                entropy_valid;
-  logic                                entropy_ready;
-  logic     [        EntropyWidth-1:0] entropy_data;
-  logic                                stream_valid;
-  logic                                stream_ready;
-  logic     [         StreamWidth-1:0] stream;
-  logic                                flush;
-  smp_cfg_t                            cfg;
-  logic     [            NumLanes-1:0] r_valid;
-  logic     [            NumLanes-1:0] r_pop;
-  coef_t    [            NumLanes-1:0] r;
-  logic                                fresh_valid;
-  logic                                fresh_pop;
-  logic     [           FreshBits-1:0] fresh;
-  logic                                filled;
+  logic                        prng_clear;
+  logic                        reseed;
+  logic                        entropy_valid;
+  logic                        entropy_ready;
+  logic     [EntropyWidth-1:0] entropy_data;
+  logic                        stream_valid;
+  logic                        stream_ready;
+  logic     [ StreamWidth-1:0] stream;
+  logic                        flush;
+  smp_cfg_t                    cfg;
+  logic     [    NumLanes-1:0] r_valid;
+  logic     [    NumLanes-1:0] r_pop;
+  coef_t    [    NumLanes-1:0] r;
+  logic                        fresh_valid;
+  logic                        fresh_pop;
+  logic     [   FreshBits-1:0] fresh;
+  logic                        filled;
 
   ond_smp_prng u_prng (
       .clk_i          (clk),
@@ -120,22 +120,22 @@ module tb_uniform;
   // pushed CandidateLatency edges later if it is accepted and its FIFO is
   // not full, and a lane pops its first FIFO before its second.
   typedef struct {
-    bit          valid;
-    bit [NumSlots-1:0] accept;
-    int unsigned value[NumSlots];
+    bit                      valid;
+    bit [NumSlots-1:0]       accept;
+    int unsigned             value[NumSlots];
     bit [1:0][FreshBits-1:0] fresh;
   } take_t;
 
-  take_t       in_flight          [$];
-  int unsigned slot_model         [NumSlots]                    [$];
-  int unsigned fresh_model        [CandidatesPerLane]           [$];
+  take_t       in_flight           [                $];
+  int unsigned slot_model          [         NumSlots] [$];
+  int unsigned fresh_model         [CandidatesPerLane] [$];
   int unsigned settle;
-  bit          prefer_second   [NumLanes];
+  bit          prefer_second       [         NumLanes];
   bit          fresh_prefer_second;
   u64_t        stalls;
   u64_t        demand_cycles;
   bit          measure_stalls;
-  int unsigned histogram          [];
+  int unsigned histogram           [               ];
   bit          histogram_on;
   int unsigned histogram_count;
   u64_t        accepted;
@@ -143,8 +143,8 @@ module tb_uniform;
 
   function automatic take_t sample_take();
     take_t item;
-    u64_t mask;
-    u64_t limit;
+    u64_t  mask;
+    u64_t  limit;
     item.valid = stream_valid && stream_ready && !flush && settle == 0;
     mask = (u64_t'(1) << (cfg.k + 2)) - 1;
     limit = u64_t'(cfg.m) * u64_t'(cfg.q);
@@ -179,9 +179,9 @@ module tb_uniform;
       for (int lane = 0; lane < NumLanes; lane++) begin
         int unsigned first;
         first = lane * CandidatesPerLane;
-        check(r_valid[lane] == (!flush &&
-                                slot_model[first].size() + slot_model[first+1].size() != 0),
-              $sformatf("lane %0d valid", lane));
+        check(
+            r_valid[lane] == (!flush && slot_model[first].size() + slot_model[first+1].size() != 0),
+            $sformatf("lane %0d valid", lane));
         if (measure_stalls) begin
           demand_cycles++;
           if (!r_valid[lane]) begin
@@ -195,8 +195,8 @@ module tb_uniform;
               (prefer_second[lane] && slot_model[first+1].size() != 0);
           expected = second ? slot_model[first+1].pop_front() : slot_model[first].pop_front();
           prefer_second[lane] = !second;
-          check(r[lane] == coef_t'(expected),
-                $sformatf("lane %0d value %0d expected %0d", lane, r[lane], expected));
+          check(r[lane] == coef_t'(expected), $sformatf(
+                "lane %0d value %0d expected %0d", lane, r[lane], expected));
           check(r[lane] < cfg.q, "value below q");
           if (histogram_on && lane == 0) begin
             histogram[r[lane]]++;
@@ -345,8 +345,8 @@ module tb_uniform;
     reseed = 1'b0;
     histogram_on = 1'b0;
     statistic = chi_square(q);
-    $display("q %0d: chi-square %0.1f over %0d values, limit %0.1f", q, statistic,
-             histogram_count, limit);
+    $display("q %0d: chi-square %0.1f over %0d values, limit %0.1f", q, statistic, histogram_count,
+             limit);
     check(statistic < limit, $sformatf("q %0d values uniform", q));
   endtask
 
