@@ -2,6 +2,7 @@
 module ond_fifo #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 16,
+    parameter bit ClearStorage = 1'b0,  // clear and reset also zero every entry
     localparam int unsigned PtrWidth = $clog2(Depth),
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
@@ -46,9 +47,25 @@ module ond_fifo #(
   end
 
   // STORAGE
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      storage_q[write_ptr_q] <= data_i;
+  // Entries that hold masks or secrets are zeroed by a clear as well, so no
+  // unused value stays behind the reset pointers.
+  if (ClearStorage) begin : gen_clear_storage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        storage_q <= '0;
+      end else if (clear_i) begin
+        storage_q <= '0;
+      end else if (push_i) begin
+        storage_q[write_ptr_q] <= data_i;
+      end
+    end
+
+    `OND_ASSERT(FifoClearZeroes, clear_i |=> (storage_q == '0))
+  end else begin : gen_keep_storage
+    always_ff @(posedge clk_i) begin
+      if (push_i) begin
+        storage_q[write_ptr_q] <= data_i;
+      end
     end
   end
 
