@@ -1,6 +1,5 @@
 +incdir+common
 common/ond_fifo.sv
-sampler/ond_smp_fifo.sv
 sampler/ond_smp_pkg.sv
 sampler/ond_smp_regs.sv
 sampler/ond_smp_trivium.sv

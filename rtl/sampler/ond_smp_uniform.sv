@@ -242,9 +242,10 @@ module ond_smp_uniform
     assign slot_push[slot] = valid_q[NumStages-1] && accept_q[NumStages-1][slot] &&
         !slot_full[slot] && !flush_i;
 
-    ond_smp_fifo #(
-        .Width($bits(coef_t)),
-        .Depth(Depth)
+    ond_fifo #(
+        .Width       ($bits(coef_t)),
+        .Depth       (Depth),
+        .ClearStorage(1'b1)
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -281,9 +282,10 @@ module ond_smp_uniform
   for (genvar part = 0; part < CandidatesPerLane; part++) begin : gen_fresh
     assign fresh_push[part] = valid1_q && !fresh_full[part] && !flush_i;
 
-    ond_smp_fifo #(
-        .Width(FreshBits),
-        .Depth(Depth)
+    ond_fifo #(
+        .Width       (FreshBits),
+        .Depth       (Depth),
+        .ClearStorage(1'b1)
     ) u_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -1,5 +1,5 @@
 +incdir+../../../../rtl/common
-../../../../rtl/sampler/ond_smp_fifo.sv
+../../../../rtl/common/ond_fifo.sv
 ../../../../rtl/sampler/ond_smp_pkg.sv
 ../../../../rtl/sampler/ond_smp_trivium.sv
 ../../../../rtl/sampler/ond_smp_prng.sv
