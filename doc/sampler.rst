@@ -329,9 +329,10 @@ The remaining 42 bits are not used.
   is not negative. The first also compares the candidate with m*q. Every
   subtraction is split over two stages, so an accepted candidate reaches its
   FIFO seven cycles after the keystream word is taken.
-* Each slot and each fresh byte has its own 16-entry FIFO (``ond_smp_fifo``).
-  A lane pops its two FIFOs in turn, and takes the other one while its turn's
-  FIFO is empty. An accepted candidate whose FIFO is full is dropped.
+* Each slot and each fresh byte has its own 16-entry FIFO (``ond_fifo`` with
+  ``ClearStorage`` set). A lane pops its two FIFOs in turn, and takes the
+  other one while its turn's FIFO is empty. An accepted candidate whose FIFO
+  is full is dropped.
 * ``filled_o`` is high while all eight FIFOs are full.
 * ``flush_i`` empties every FIFO and the pipeline in one cycle, and zeroes
   every FIFO entry and pipeline register, so no mask is left once the block
