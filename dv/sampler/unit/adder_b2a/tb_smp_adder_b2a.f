@@ -1,0 +1,5 @@
++incdir+../../../tb
+-F ../../../../rtl/ond_sampler.f
+../../../../rtl/cfg/small/ond_cfg_pkg.sv
+../../../tb/ond_tb_pkg.sv
+tb_smp_adder_b2a.sv
