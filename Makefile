@@ -425,3 +425,99 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 FORCE:
+
+# SAMPLER TESTS
+SMP_DIR      := $(BUILD_DIR)/sampler
+SMP_TEST_DIR := $(SMP_DIR)/test
+SMP_TB       := dv/sampler/tb/tb_smp.f
+SMP_TESTS    := model_selftest registers vectors back_to_back target_s1 short_packet \
+                long_packet abort_in_flight enable_clear_in_flight config_errors config_refused \
+                modulus_change eta_change entropy_stall reset_traffic share_stats random_traffic
+# unit:testbench top
+SMP_UNIT_TESTS := adder_b2a:tb_smp_adder_b2a
+
+# Random start: every sampler test once more from random register contents of
+# the whole block (name:seed), the unit test from random contents of the converter
+SMP_RANDOM_START := flint:27182
+SMP_START_UNIT   := ond_smp_b2a
+
+smp_start_name = $(word 1,$(subst :, ,$(SMP_RANDOM_START)))
+smp_start_seed = $(word 2,$(subst :, ,$(SMP_RANDOM_START)))
+
+define smp_test_rule
+$(SMP_TEST_DIR)/top_$(1).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler $(1)"
+	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
+$(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler $(1) (random start $(smp_start_name))"
+	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) \
+	  $(SIM_RANDOM)$(smp_start_seed) $(SIM_RANDOM_SCOPE) ond_smp_top +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
+SMP_LOGS += $(SMP_TEST_DIR)/top_$(1).log $(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log
+endef
+
+define smp_unit_rule
+$(SMP_TEST_DIR)/unit_$(2).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler unit $(1)"
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) > $$@ 2>&1; echo $$$$? > $$@.rc
+$(SMP_TEST_DIR)/unit_$(2).$(smp_start_name).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler unit $(1) (random start $(smp_start_name))"
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) \
+	  $(SIM_RANDOM)$(smp_start_seed) $(SIM_RANDOM_SCOPE) $(SMP_START_UNIT) > $$@ 2>&1; echo $$$$? > $$@.rc
+SMP_LOGS += $(SMP_TEST_DIR)/unit_$(2).log $(SMP_TEST_DIR)/unit_$(2).$(smp_start_name).log
+endef
+
+$(foreach test,$(SMP_TESTS),$(eval $(call smp_test_rule,$(test))))
+$(foreach pair,$(SMP_UNIT_TESTS),\
+  $(eval $(call smp_unit_rule,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))
+
+.PHONY: sampler-test sampler-vectors sampler-coverage
+sampler-test: $(SMP_LOGS) sampler-vectors
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(SMP_LOGS)
+
+# The committed sampler vectors must match what their generator writes
+sampler-vectors:
+	@mkdir -p $(SMP_DIR)/vectors
+	$(PYTHON) dv/scripts/gen_smp_vectors.py --out $(SMP_DIR)/vectors
+	diff -r -q $(SMP_DIR)/vectors dv/tests/cases/sampler
+
+# Line, branch and cover-point coverage of the sampler's tests, built with Verilator
+SMP_COVERAGE_DIR   := $(SMP_DIR)/coverage
+SMP_COVERAGE_MODEL := $(SMP_COVERAGE_DIR)/obj/tb_top
+SMP_COVERAGE_TESTS ?= $(filter-out model_selftest,$(SMP_TESTS))
+
+$(SMP_COVERAGE_MODEL):
+	@mkdir -p $(SMP_COVERAGE_DIR)/runs
+	@echo "build sampler coverage model"
+	@verilator $(COVERAGE_FLAGS) -F $(SMP_TB) dv/scripts/coverage_main.cpp \
+	  --top-module tb_smp --prefix Vtb_top -Mdir $(SMP_COVERAGE_DIR)/obj -o tb_top \
+	  > $(SMP_COVERAGE_DIR)/build.log 2>&1 \
+	  || { tail -20 $(SMP_COVERAGE_DIR)/build.log; exit 1; }
+
+define smp_coverage_rule
+$(SMP_COVERAGE_DIR)/runs/$(1).dat: $(SMP_COVERAGE_MODEL)
+	@echo "run sampler coverage $(1)"
+	@$(SMP_COVERAGE_MODEL) +test=$(1) +seed=$(SEED) \
+	  +verilator+coverage+file+$$@ > $(SMP_COVERAGE_DIR)/runs/$(1).log 2>&1; \
+	  echo "$$$$?" > $(SMP_COVERAGE_DIR)/runs/$(1).log.rc
+	@test -s $$@ || { echo "no coverage from sampler $(1)"; exit 1; }
+SMP_COVERAGE_RUNS += $(SMP_COVERAGE_DIR)/runs/$(1).dat
+endef
+
+$(foreach test,$(SMP_COVERAGE_TESTS),$(eval $(call smp_coverage_rule,$(test))))
+
+# A failing run still counts, but fails the target
+sampler-coverage:
+	@rm -rf $(SMP_COVERAGE_DIR)
+	@$(MAKE) --no-print-directory $(SMP_COVERAGE_RUNS)
+	@status=0; for rc in $(SMP_COVERAGE_DIR)/runs/*.rc; do \
+	  test "$$(cat $$rc)" = 0 || { echo "failed: $${rc%.log.rc}"; status=1; }; \
+	done; \
+	verilator_coverage --write $(SMP_COVERAGE_DIR)/merged.dat $(SMP_COVERAGE_DIR)/runs/*.dat && \
+	verilator_coverage --write-info $(SMP_COVERAGE_DIR)/merged.info $(SMP_COVERAGE_DIR)/merged.dat && \
+	$(PYTHON) dv/sampler/tb/coverage_report.py --minimum $(COVERAGE_MIN) \
+	  $(SMP_COVERAGE_DIR)/merged.info $(SMP_COVERAGE_DIR)/merged.dat || status=1; \
+	exit $$status
