@@ -339,3 +339,117 @@ port                    dir    description
 ``c0_o``                out    ``coef_t``, share 0
 ``c1_o``                out    ``coef_t``, share 1
 ======================  =====  ========================================================
+
+Verification
+------------
+
+We verify the sampler from this specification alone, with a class-based
+testbench (``tb_smp``) of the whole block, a unit testbench of the masked
+adder and converter, and vector files. ``make sampler-test`` runs every test
+once from reset and once more from random register contents of
+``ond_smp_top`` (start seed ``flint``), with assertions on.
+``make sampler-vectors`` rewrites the vector files and compares them with the
+committed ones.
+
+The testbench has these parts:
+
+* A stream source that splits every beat into two Boolean shares with a fresh
+  64-bit mask, with random gaps between beats.
+* An output sink with random stalls and longer held periods.
+* The engine's entropy model, with random gaps and full stalls.
+* An AXI4-Lite driver that sends address and data in a random order.
+* A reference model that computes every coefficient from the unmasked beats,
+  and the registers, counters, ``LAST_ERROR`` and interrupt from the
+  outcome table.
+* A scoreboard that takes every handshake in order. For each output beat it
+  checks that both shares lie in [0, q), that their sum mod q is the model's
+  coefficient, and the last, error and zero-share flags.
+
+The scoreboard reads the outcome table as follows where it leaves timing open:
+
+* ABORT and a cleared ENABLE take effect by the write response. After it no
+  first beat is taken, and at most one ordinary beat (the one offered) leaves
+  before the closing beats.
+* For a long packet, beat n carries coefficient n - 1 with ``out_error_o``.
+* ``LAST_ERROR`` is not checked after an ABORT that found nothing started.
+* A write to a read-only register may answer either way, but changes nothing.
+
+Tests
+~~~~~
+
+=========================  ==============================================================
+test                       covers
+=========================  ==============================================================
+model_selftest             the model's CBD against every vector file
+registers                  reset values, unmapped offsets, partial writes, read-only
+                           registers, W1C, interrupt enable and ``irq_o``
+vectors                    every vector file, recombined, under stalls on all ports
+back_to_back               back-to-back polynomials with output held in bursts (M1)
+target_s1                  target S1 for every n, eta and q of 17, 3,329 and 2^31 - 1
+short_packet               SHORT at several lengths, followed at once by a packet
+long_packet                LONG by one beat and more, with the tail dropped
+abort_in_flight            ABORT with two polynomials in flight and the output held,
+                           in mid-input, while draining, while idle, and with ENABLE
+                           in the same write, with and without stalls (M1)
+enable_clear_in_flight     ENABLE cleared with two polynomials in flight and the output
+                           held; the next packet waits and runs under a new eta and n
+config_errors              ENABLE with each field out of range while a packet waits
+config_refused             CONFIG, MODULUS and ENABLE refused while enabled or busy (M3)
+modulus_change             q from 17 to 3,329 and back, with a share check (M3)
+eta_change                 eta and n changed between polynomials
+entropy_stall              no READY and no first beat before seeding, and full entropy
+                           stalls in mid-stream
+reset_traffic              reset in mid-polynomial, then a register read and an offered
+                           packet in the first cycle after it
+share_stats                uniform shares for one fixed stream
+random_traffic             random configurations, lengths, stalls, aborts and clears
+unit adder_b2a             ``ond_smp_popcount`` and ``ond_smp_b2a`` together: every a,
+                           b and share split at 3 bits, random fresh bits and r, stalls
+                           and flushes, for q of 17, 19, 3,329, 8,380,417, 2^30 + 1,
+                           2^31 - 1 and four random q; empty stages hold zero shares
+=========================  ==============================================================
+
+S1 is measured by ``target_s1`` with input valid, output ready and entropy
+valid in every cycle. For each of the 18 settings it runs four polynomials and
+takes the largest number of cycles between two first input beats. The test
+prints each figure and fails above n + 32.
+
+``share_stats`` sends one fixed stream (seed ``granite``, n = 1,024, eta 2)
+eight times at q = 17 and again at q = 97. It forms the chi-square statistic
+of share 0, of share 1, and of share 0 over the coefficients equal to 0. The
+test fails at or above the 0.001 critical value.
+
+=====  ==================  ===========================  ==============
+q      degrees of freedom  samples                      critical value
+=====  ==================  ===========================  ==============
+17     16                  8,192 (3,064 where c = 0)    39.252
+97     96                  8,192 (3,064 where c = 0)    144.567
+=====  ==================  ===========================  ==============
+
+``modulus_change`` makes eight changes from 17 to 3,329. If the three
+converter values of a coefficient were all below 17, its share 1 would lie
+within 112 of 0 mod q, which a uniform share does with probability 225/3329.
+The test fails if the first coefficient after a change does so in 4 or more of
+the 8 changes, or if 10 or more of the first four coefficients of the 8
+changes do.
+
+Cover points
+~~~~~~~~~~~~
+
+``make sampler-coverage`` builds the testbench with Verilator, runs every test
+but ``model_selftest``, and requires 90 % of the sampler RTL's lines and
+branches and every bin below.
+
+================  =================================================================
+covergroup        bins
+================  =================================================================
+smp_poly_cg       eta 2 and 3; q below 256, below 2^24, from 2^24; error none,
+                  CONFIG, SHORT, LONG and ABORT
+smp_abort_cg      ABORT while idle, in mid-input, while draining, with two
+                  polynomials in flight, and with a beat offered
+smp_stall_cg      polynomials that met no stall, an input gap, a held output and an
+                  entropy gap
+================  =================================================================
+
+The leakage targets (S2) and the glitch-extended probes are not covered by
+these tests.
