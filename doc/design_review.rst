@@ -253,3 +253,71 @@ were reviewed in the same way before they were built.
        validation fails a job in which a LOAD's range overlaps an earlier
        STORE's range.
      - load_store_overlap (overlapping ranges fail, adjacent ranges pass)
+
+Review of the sampler plan
+--------------------------
+
+One reviewer, who had only the requirements and the sampler plan, worked cases
+through the datapath, the randomness, the mode changes and the budgets. The
+plan was changed for each finding. Test names here are sampler tests
+(``make sampler-test``, ``+test=NAME`` of ``tb_smp``) unless a unit is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - M1
+     - Polynomials P and P+1 run back to back. P+1's first coefficients are
+       already in the pipeline when P's last beat leaves, so a block-wide
+       clear after P wipes them with no error, ABORT withdraws an offered beat
+       and strands P+1, and ENABLE cleared leaves P+1's first beat to be
+       decoded with a later eta.
+     - high
+     - Every stage carries valid and a polynomial tag, and an empty stage's
+       share registers load zero. ABORT ends every started polynomial with its
+       own closing beat after any offered beat is taken. A packet's first beat
+       is taken only while ENABLE is set.
+     - back_to_back, abort_in_flight, enable_clear_in_flight, random_traffic
+   * - M2
+     - Four generator instances seeded with the same five words produce the
+       same stream, so r_0 = r_1 and a probe on the c0 adder sees y_0 - y_1
+       unmasked. The weight-2 carry gadget takes two inputs built from the
+       same b bits, so seven fresh bits are one short.
+     - high
+     - One key for all instances, and instance i takes the IV XOR i. The next
+       seed is taken during the current polynomial. Eight fresh bits a
+       coefficient, with a refresh before that gadget.
+     - target_s1 (S1 with the reseed in every polynomial), share_stats; the
+       two deliberate test bugs are for the leakage test (S2)
+   * - M3
+     - q is changed from 17 to 3,329 between polynomials. The FIFOs still hold
+       values below 17, so share 1 lies in a narrow window and share 0 tracks
+       c on the output bus. A MODULUS write between packets keeps 7-bit
+       candidates at q = 3,329.
+     - high
+     - CONFIG and MODULUS are refused while ENABLE is set. On ENABLE the FIFOs
+       are flushed, k and m recomputed and the FIFOs refilled before the
+       first beat.
+     - modulus_change (share 1 of the first coefficients after each change),
+       config_refused
+   * - M4
+     - A gadget with its cross-domain register removed, or z formed without
+       its register, passes a zero-delay t-test on register values, because
+       the next register still holds a masked value.
+     - high
+     - S2 adds glitch-extended probes, the registers in each register's
+       combinational fan-in, tested jointly.
+     - the leakage test (S2 part b) and its deliberate test bugs; no
+       functional test can see it
+   * - M5
+     - At eta 2 the padded b bit is complemented, giving y = HW(a) + 3 - HW(b)
+       while eta is subtracted, so every eta 2 coefficient is one too high.
+     - high
+     - The adder always takes three a and three b bits, the unused third bits
+       zero at eta 2, and the converter subtracts 3 for both eta.
+     - vectors (eta 2 and 3, all-zero and all-one streams), unit adder_b2a
