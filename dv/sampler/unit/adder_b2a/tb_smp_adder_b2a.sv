@@ -9,6 +9,7 @@ module tb_smp_adder_b2a;
   logic clk;
   logic rst_n;
   logic advance;
+  logic flush;
   smp_cfg_t cfg;
   smp_ctrl_t ctrl_in;
   smp_ctrl_t ctrl_mid;
@@ -18,7 +19,7 @@ module tb_smp_adder_b2a;
   logic [FreshBits-1:0] fresh;
   logic [SumBits-1:0] y0;
   logic [SumBits-1:0] y1;
-  coef_t [NumLanes-1:0] r;
+  coef_t [ond_smp_pkg::NumLanes-1:0] r;
   coef_t c0;
   coef_t c1;
 
@@ -27,6 +28,7 @@ module tb_smp_adder_b2a;
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .advance_i(advance),
+      .flush_i  (flush),
       .ctrl_i   (ctrl_in),
       .ctrl_o   (ctrl_mid),
       .group0_i (group0),
@@ -40,6 +42,7 @@ module tb_smp_adder_b2a;
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .advance_i(advance),
+      .flush_i  (flush),
       .cfg_i    (cfg),
       .ctrl_i   (ctrl_mid),
       .ctrl_o   (ctrl_out),
@@ -65,6 +68,7 @@ module tb_smp_adder_b2a;
   int unsigned taken;
   int unsigned compared;
   int unsigned seen_sum[7];
+  int unsigned flushes;
 
   function automatic int unsigned ones(logic [GroupBits-1:0] bits);
     return int'(bits[0]) + int'(bits[1]) + int'(bits[2]);
@@ -91,7 +95,7 @@ module tb_smp_adder_b2a;
     group0 <= mask;
     group1 <= mask ^ value_a_b;
     fresh <= FreshBits'(rng.next());
-    for (int lane = 0; lane < NumLanes; lane++) r[lane] <= coef_t'(rng.below(q));
+    for (int lane = 0; lane < ond_smp_pkg::NumLanes; lane++) r[lane] <= coef_t'(rng.below(q));
     advance <= !hold;
     @(posedge clk);
     if (advance && ctrl_in.valid) begin
@@ -136,7 +140,7 @@ module tb_smp_adder_b2a;
     return value;
   endfunction
 
-  task automatic flush();
+  task automatic drain();
     repeat (FlushCycles) step(0, '0, '0, 0);
     ond_tb_report::check(expected.size() == 0, $sformatf(
                          "q %0d: %0d coefficients never left", q, expected.size()));
@@ -162,7 +166,23 @@ module tb_smp_adder_b2a;
       step(rng.chance(80), make_group(int'(rng.below(64)), rng.chance(50)),
            make_group(int'(rng.below(64)), 1), rng.chance(stall_percent));
     end
-    flush();
+    drain();
+
+    // a flush drops every coefficient in the stages
+    repeat (200) begin
+      step(rng.chance(80), make_group(int'(rng.below(64)), 1), make_group(int'(rng.below(64)), 1),
+           rng.chance(stall_percent));
+      if (rng.chance(5)) begin
+        ctrl_in <= '0;
+        flush <= 1'b1;
+        advance <= 1'b1;
+        @(posedge clk);
+        flush <= 1'b0;
+        expected.delete();
+        flushes++;
+      end
+    end
+    drain();
     $display("INFO: q %0d, %0d coefficients compared", q, compared);
   endtask
 
@@ -172,6 +192,7 @@ module tb_smp_adder_b2a;
     rng = new(seed_of("adder_b2a", seed));
     rst_n = 1'b1;
     advance = 1'b0;
+    flush = 1'b0;
     ctrl_in = '0;
     group0 = '0;
     group1 = '0;
@@ -195,7 +216,8 @@ module tb_smp_adder_b2a;
     foreach (seen_sum[y]) begin
       ond_tb_report::check(seen_sum[y] != 0, $sformatf("y = %0d never reached", y));
     end
-    $display("INFO: %0d coefficients taken, %0d compared", taken, compared);
+    $display("INFO: %0d coefficients taken, %0d compared, %0d flushes", taken, compared, flushes);
+    ond_tb_report::check(flushes != 0, "no flush applied");
     ond_tb_report::summary();
     if (ond_tb_report::failed != 0) $fatal(1, "adder and converter test failed");
     $finish;
