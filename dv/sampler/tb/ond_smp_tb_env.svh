@@ -26,6 +26,7 @@ class smp_env;
   bit hold_output;
   bit in_reset;
   int unsigned output_stall_cycles;
+  int unsigned entropy_words;
 
   function new(virtual ond_smp_tb_if vif, string test_name, u64_t seed, string cases_dir);
     this.vif = vif;
@@ -97,6 +98,7 @@ class smp_env;
                                vif.out_error, cycle);
       end
       if (vif.out_valid && !vif.out_ready) output_stall_cycles++;
+      if (vif.entropy_valid && vif.entropy_ready) entropy_words++;
       scoreboard.stalls(source_active && !vif.in_valid, vif.out_valid && !vif.out_ready,
                         vif.entropy_ready && !vif.entropy_valid);
     end

@@ -233,9 +233,14 @@ task test_target_s1();
         smp_params params = new($clog2(n), etas[b], moduli[c]);
         int unsigned first = scoreboard.first_beat_cycles.size();
         int unsigned worst = 0;
+        int unsigned words = entropy_words;
         enable(params);
         send_random(params, 4);
         wait_idle(params.describe());
+        // every polynomial takes a seed of its own
+        ond_tb_report::check(entropy_words - words >= 5 * 4, $sformatf(
+                             "S1 %s: %0d entropy words for four polynomials", params.describe(),
+                             entropy_words - words));
         for (int i = first + 1; i < scoreboard.first_beat_cycles.size(); i++) begin
           int unsigned gap = int'(scoreboard.first_beat_cycles[i] - scoreboard.first_beat_cycles[i-1]);
           if (gap > worst) worst = gap;
@@ -422,6 +427,11 @@ task test_config_refused();
   wait_polys(2, "config_refused");
   hold_output = 1;
   wait_cycles(10);
+  begin
+    logic [31:0] status;
+    reg_read(RegStatus, status);
+    ond_tb_report::check(status[0] === 1'b1, "config_refused: BUSY clear with two polynomials held");
+  end
   reg_write(RegConfig, 32'h0000_0802);
   reg_write(RegModulus, 32'd17, 4'b0001);
   reg_write(RegCtrl, CtrlEnable);

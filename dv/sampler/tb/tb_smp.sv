@@ -87,6 +87,12 @@ module tb_smp;
                                            tb_if.out_error})))
   else ond_tb_report::check(0, "control output or offered beat unknown");
 
+  // An output register that holds no beat must hold zero shares
+  output_zero :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    !tb_if.out_valid |-> tb_if.out_share0 == '0 && tb_if.out_share1 == '0)
+  else ond_tb_report::check(0, "share left on the output with no beat offered");
+
   // QUIET IN RESET
   always @(posedge clk) begin
     if (!tb_if.rst_n && tb_if.checks_en) begin
