@@ -391,6 +391,9 @@ long_packet                LONG by one beat and more, with the tail dropped
 abort_in_flight            ABORT with two polynomials in flight and the output held,
                            in mid-input, while draining, while idle, and with ENABLE
                            in the same write, with and without stalls (M1)
+abort_edges                ABORT with the last beat of a polynomial offered, during
+                           seeding (also ENABLE cleared), and while a long packet's tail
+                           is dropped
 enable_clear_in_flight     ENABLE cleared with two polynomials in flight and the output
                            held; the next packet waits and runs under a new eta and n
 config_errors              ENABLE with each field out of range while a packet waits

@@ -24,6 +24,7 @@ class smp_env;
   int unsigned input_gap_percent;
   int unsigned output_stall_percent;
   bit hold_output;
+  int unsigned release_beats;  // beats let through while the output is held
   bit in_reset;
   int unsigned output_stall_cycles;
   int unsigned entropy_words;
@@ -152,7 +153,9 @@ class smp_env;
   // SINK
   task sink();
     forever begin
-      vif.out_ready <= !hold_output && !in_reset && !timing_rng.chance(output_stall_percent);
+      if (hold_output && release_beats != 0 && vif.out_valid && vif.out_ready) release_beats--;
+      vif.out_ready <= !in_reset && (!hold_output || release_beats != 0)
+          && !timing_rng.chance(output_stall_percent);
       @(posedge vif.clk);
     end
   endtask
@@ -358,6 +361,7 @@ class smp_env;
       "short_packet": test_short_packet();
       "long_packet": test_long_packet();
       "abort_in_flight": test_abort_in_flight();
+      "abort_edges": test_abort_edges();
       "enable_clear_in_flight": test_enable_clear_in_flight();
       "config_errors": test_config_errors();
       "config_refused": test_config_refused();

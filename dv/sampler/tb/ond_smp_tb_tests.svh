@@ -346,6 +346,85 @@ task test_abort_in_flight();
   abort_case("abort under traffic, output held", 2, 1, 1, CtrlAbort);
 endtask
 
+// ABORT AT THE EDGES
+task test_abort_edges();
+  smp_params params = make_params(8, 2, 3329);
+  logic [31:0] status;
+  set_traffic(0, 0, 0);
+
+  // the offered beat is the last of P, so only P+1 gets a closing beat
+  for (int round = 0; round < 2; round++) begin
+    int unsigned closing_before = scoreboard.closing_beats;
+    int unsigned done_before = scoreboard.polys_done;
+    enable(params);
+    send_random(params, 1 + 2 * round);
+    wait_polys(1, "abort_edges");
+    while (scoreboard.polys[0].taken < params.n - 8) @(posedge vif.clk);
+    hold_output = 1;
+    wait_cycles(4);
+    while (!(vif.out_valid && vif.out_last)) begin
+      release_beats = 1;
+      wait_cycles(4);
+      if (scoreboard.polys.size() == 0) give_up("abort_edges: last beat never offered");
+    end
+    if (round == 1) wait_polys(2, "abort_edges");
+    reg_write(RegCtrl, CtrlAbort);
+    wait_cycles(10);
+    hold_output = 0;
+    wait_polys_done("abort_edges, last beat offered");
+    ond_tb_report::check(scoreboard.closing_beats - closing_before == round, $sformatf(
+                         "abort_edges: %0d closing beats with the last beat offered, expected %0d",
+                         scoreboard.closing_beats - closing_before, round));
+    ond_tb_report::check(scoreboard.polys_done - done_before == 1 + round,
+                         "abort_edges: polynomials ended");
+    check_registers("abort_edges, last beat offered: ");
+    enable(params);
+    wait_idle("abort_edges");
+    disable_block();
+  end
+
+  // ABORT and ENABLE cleared while the generator is being seeded
+  for (int round = 0; round < 2; round++) begin
+    smp_params next = make_params(9, 3, 17);
+    ond_tb_knobs::entropy_gap_percent = 100;
+    reg_write(RegConfig, 32'h0000_0802);
+    reg_write(RegModulus, 32'd3329);
+    reg_write(RegCtrl, CtrlEnable);
+    send_random(params, 1);
+    wait_cycles(100);
+    reg_write(RegCtrl, round == 0 ? CtrlAbort : 32'h0);
+    ond_tb_knobs::entropy_gap_percent = 0;
+    wait_cycles(200);
+    reg_read(RegStatus, status);
+    ond_tb_report::check(!status[1] && scoreboard.polys.size() == 0,
+                         "abort_edges: READY or a packet taken after ENABLE was withdrawn in seeding");
+    check_registers("abort_edges, seeding: ");
+    // the waiting packet has the old length, so it is long here
+    enable(next);
+    send_random(next, 2);
+    wait_idle("abort_edges, after seeding");
+    disable_block();
+  end
+
+  // ABORT while the tail of a long packet is dropped
+  begin
+    enable(params);
+    send_random(params, 1, 40);
+    send_random(params, 1);
+    while (scoreboard.input_state != InputDrop) @(posedge vif.clk);
+    hold_output = 1;
+    wait_cycles(3);
+    reg_write(RegCtrl, CtrlAbort);
+    hold_output = 0;
+    wait_polys_done("abort_edges, long tail");
+    check_registers("abort_edges, long tail: ");
+    enable(params);
+    wait_idle("abort_edges, long tail");
+    disable_block();
+  end
+  check_registers("abort_edges: ");
+endtask
+
 // ENABLE CLEARED IN FLIGHT
 // Both started polynomials finish; the third packet waits for the next ENABLE
 // and is decoded with the configuration then written.
