@@ -432,8 +432,8 @@ SMP_TEST_DIR := $(SMP_DIR)/test
 SMP_TB       := dv/sampler/tb/tb_smp.f
 SMP_TESTS    := model_selftest registers vectors back_to_back target_s1 short_packet \
                 long_packet abort_in_flight abort_edges enable_clear_in_flight config_errors \
-                config_refused \
-                modulus_change eta_change entropy_stall reset_traffic share_stats random_traffic
+                config_refused modulus_change eta_change entropy_stall reset_traffic \
+                share_stats random_traffic
 # unit:testbench top
 SMP_UNIT_TESTS := adder_b2a:tb_smp_adder_b2a
 
