@@ -391,9 +391,10 @@ long_packet                LONG by one beat and more, with the tail dropped
 abort_in_flight            ABORT with two polynomials in flight and the output held,
                            in mid-input, while draining, while idle, and with ENABLE
                            in the same write, with and without stalls (M1)
-abort_edges                ABORT with the last beat of a polynomial offered, during
-                           seeding (also ENABLE cleared), and while a long packet's tail
-                           is dropped
+abort_edges                ABORT with the last beat of a polynomial offered, a second
+                           ABORT while closing beats wait, ABORT and ENABLE cleared
+                           during seeding, and ABORT while a long packet's tail is
+                           dropped
 enable_clear_in_flight     ENABLE cleared with two polynomials in flight and the output
                            held; the next packet waits and runs under a new eta and n
 config_errors              ENABLE with each field out of range while a packet waits
@@ -407,9 +408,10 @@ reset_traffic              reset in mid-polynomial, then a register read and an 
 share_stats                uniform shares for one fixed stream
 random_traffic             random configurations, lengths, stalls, aborts and clears
 unit adder_b2a             ``ond_smp_popcount`` and ``ond_smp_b2a`` together: every a,
-                           b and share split at 3 bits, random fresh bits and r, stalls
-                           and flushes, for q of 17, 19, 3,329, 8,380,417, 2^30 + 1,
-                           2^31 - 1 and four random q; empty stages hold zero shares
+                           b and share split at 3 bits, random fresh bits and r, stalls,
+                           flushes and zero beats, for q of 17, 19, 3,329, 8,380,417,
+                           2^30 + 1, 2^31 - 1 and four random q; empty stages hold
+                           zero shares
 =========================  ==============================================================
 
 S1 is measured by ``target_s1`` with input valid, output ready and entropy

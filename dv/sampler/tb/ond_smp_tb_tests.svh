@@ -383,6 +383,32 @@ task test_abort_edges();
     disable_block();
   end
 
+  // a second ABORT while the closing beats of the first wait at the output
+  begin
+    int unsigned done_before = scoreboard.polys_done;
+    int unsigned open;
+    enable(params);
+    send_random(params, 3);
+    wait_polys(2, "abort_edges, second abort");
+    hold_output = 1;
+    wait_cycles(8);
+    open = scoreboard.polys.size();
+    reg_write(RegCtrl, CtrlAbort);
+    wait_cycles(5);
+    reg_write(RegCtrl, CtrlAbort);
+    wait_cycles(5);
+    hold_output = 0;
+    wait_polys_done("abort_edges, second abort");
+    // a closing beat too many finds no polynomial and fails in the scoreboard
+    ond_tb_report::check(scoreboard.polys_done - done_before == open, $sformatf(
+                         "abort_edges: %0d polynomials ended after two ABORTs with %0d open",
+                         scoreboard.polys_done - done_before, open));
+    check_registers("abort_edges, second abort: ");
+    enable(params);
+    wait_idle("abort_edges, second abort");
+    disable_block();
+  end
+
   // ABORT and ENABLE cleared while the generator is being seeded
   for (int round = 0; round < 2; round++) begin
     smp_params next = make_params(9, 3, 17);

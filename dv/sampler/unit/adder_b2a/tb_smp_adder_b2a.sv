@@ -69,6 +69,8 @@ module tb_smp_adder_b2a;
   int unsigned compared;
   int unsigned seen_sum[7];
   int unsigned flushes;
+  int unsigned zero_beats;
+  int unsigned zero_percent;  // zero beats among the random ones
 
   function automatic int unsigned ones(logic [GroupBits-1:0] bits);
     return int'(bits[0]) + int'(bits[1]) + int'(bits[2]);
@@ -91,6 +93,8 @@ module tb_smp_adder_b2a;
     ctrl.valid = offer;
     ctrl.tag = rng.chance(50);
     ctrl.last = rng.chance(10);
+    ctrl.zero = rng.chance(zero_percent);
+    if (ctrl.zero) ctrl.error = SmpErrShort;
     ctrl_in <= ctrl;
     group0 <= mask;
     group1 <= mask ^ value_a_b;
@@ -101,6 +105,7 @@ module tb_smp_adder_b2a;
     if (advance && ctrl_in.valid) begin
       expect_t entry;
       entry.value = (u64_t'(ones(value_a_b.a)) + q - u64_t'(ones(value_a_b.b))) % q;
+      if (ctrl_in.zero) entry.value = 0;
       entry.ctrl = ctrl_in;
       expected.push_back(entry);
       seen_sum[ones(value_a_b.a)+3-ones(value_a_b.b)]++;
@@ -116,6 +121,11 @@ module tb_smp_adder_b2a;
         ond_tb_report::check((u64_t'(c0) + u64_t'(c1)) % q == entry.value, $sformatf(
                              "q %0d: %0d + %0d gives %0d, expected %0d", q, c0, c1,
                              (u64_t'(c0) + u64_t'(c1)) % q, entry.value));
+        if (entry.ctrl.zero) begin
+          ond_tb_report::check(c0 == '0 && c1 == '0, $sformatf(
+                               "q %0d: zero beat with shares %0d, %0d", q, c0, c1));
+          zero_beats++;
+        end
         ond_tb_report::check(ctrl_out == entry.ctrl, $sformatf(
                              "q %0d: control %p, expected %p", q, ctrl_out, entry.ctrl));
         compared++;
@@ -162,6 +172,7 @@ module tb_smp_adder_b2a;
         step(1, make_group(bits, 1), make_group(split, 1), 0);
       end
     end
+    zero_percent = 10;
     repeat (2000) begin
       step(rng.chance(80), make_group(int'(rng.below(64)), rng.chance(50)),
            make_group(int'(rng.below(64)), 1), rng.chance(stall_percent));
@@ -183,6 +194,7 @@ module tb_smp_adder_b2a;
       end
     end
     drain();
+    zero_percent = 0;
     $display("INFO: q %0d, %0d coefficients compared", q, compared);
   endtask
 
@@ -216,8 +228,9 @@ module tb_smp_adder_b2a;
     foreach (seen_sum[y]) begin
       ond_tb_report::check(seen_sum[y] != 0, $sformatf("y = %0d never reached", y));
     end
-    $display("INFO: %0d coefficients taken, %0d compared, %0d flushes", taken, compared, flushes);
-    ond_tb_report::check(flushes != 0, "no flush applied");
+    $display("INFO: %0d coefficients taken, %0d compared, %0d flushes, %0d zero beats", taken,
+             compared, flushes, zero_beats);
+    ond_tb_report::check(flushes != 0 && zero_beats != 0, "no flush or no zero beat applied");
     ond_tb_report::summary();
     if (ond_tb_report::failed != 0) $fatal(1, "adder and converter test failed");
     $finish;
