@@ -121,7 +121,9 @@ class smp_env;
         source_active = 1;
         foreach (packet.beats[i]) begin
           u64_t mask = mask_rng.next();
-          while (timing_rng.chance(input_gap_percent)) begin
+          while (timing_rng.chance(
+              input_gap_percent
+          )) begin
             vif.in_valid <= 1'b0;
             @(posedge vif.clk);
             if (in_reset) break;
@@ -154,8 +156,9 @@ class smp_env;
   task sink();
     forever begin
       if (hold_output && release_beats != 0 && vif.out_valid && vif.out_ready) release_beats--;
-      vif.out_ready <= !in_reset && (!hold_output || release_beats != 0)
-          && !timing_rng.chance(output_stall_percent);
+      vif.out_ready <= !in_reset && (!hold_output || release_beats != 0) && !timing_rng.chance(
+          output_stall_percent
+      );
       @(posedge vif.clk);
     end
   endtask
@@ -198,7 +201,8 @@ class smp_env;
     end
     while (!(vif.s_axil_bvalid && vif.s_axil_bready)) begin
       @(posedge vif.clk);
-      if (++waited > LiteTimeout) give_up($sformatf("AXI4-Lite write to %02h got no response", addr));
+      if (++waited > LiteTimeout)
+        give_up($sformatf("AXI4-Lite write to %02h got no response", addr));
     end
     resp = vif.s_axil_bresp;
     vif.s_axil_bready <= 1'b0;
@@ -232,11 +236,11 @@ class smp_env;
     bit disabled;
     bit offered;
     lite_write_raw(addr, data, strobe, resp);
-    offered = vif.out_valid && !vif.out_ready;
+    offered  = vif.out_valid && !vif.out_ready;
     expected = regs.write(addr, data, strobe, scoreboard.busy(), abort, enabled, disabled);
-    ond_tb_report::check(resp == expected, $sformatf(
-                         "write of %08h to %02h answered %0d, expected %0d", data, addr, resp,
-                         expected));
+    ond_tb_report::check(
+        resp == expected, $sformatf(
+        "write of %08h to %02h answered %0d, expected %0d", data, addr, resp, expected));
     if (abort) void'(scoreboard.abort(offered));
     if (enabled) scoreboard.counting_after_abort = 0;
     if (addr == RegCtrl && data[0] && !data[1] && expected == RespOkay && !enabled
@@ -259,8 +263,13 @@ class smp_env;
     reg_read(addr, data);
     regs.read(addr, expected, mask);
     ond_tb_report::check((data & mask) === (expected & mask), $sformatf(
-                         "%sregister %02h reads %08h, expected %08h under mask %08h", what, addr,
-                         data, expected, mask));
+                         "%sregister %02h reads %08h, expected %08h under mask %08h",
+                         what,
+                         addr,
+                         data,
+                         expected,
+                         mask
+                         ));
   endtask
 
   // Every register and the interrupt line, with the block quiet
@@ -314,8 +323,13 @@ class smp_env;
     while (!source_idle() || scoreboard.polys.size() != 0) begin
       @(posedge vif.clk);
       if (cycle - start > IdleTimeout) begin
-        give_up($sformatf("%s: not idle after %0d cycles, %0d polynomials open, source %s", what,
-                          IdleTimeout, scoreboard.polys.size(), source_idle() ? "idle" : "busy"));
+        give_up($sformatf(
+                "%s: not idle after %0d cycles, %0d polynomials open, source %s",
+                what,
+                IdleTimeout,
+                scoreboard.polys.size(),
+                source_idle() ? "idle" : "busy"
+                ));
       end
     end
     do begin
@@ -331,7 +345,9 @@ class smp_env;
   function smp_params random_params();
     smp_params params;
     u64_t q;
-    case (rng.below(4))
+    case (rng.below(
+        4
+    ))
       0: q = 17;
       1: q = 3329;
       2: q = random_odd_modulus(17, 1 << 16);

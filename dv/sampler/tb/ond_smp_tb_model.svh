@@ -22,13 +22,13 @@ class smp_params;
 endclass
 
 // Coefficient i of the centered binomial distribution over unmasked beats
-function automatic u64_t cbd_coefficient(const ref u64_t beats[$], int unsigned i,
-                                         int unsigned eta, u64_t q);
+function automatic u64_t cbd_coefficient(const ref u64_t beats[$], int unsigned i, int unsigned eta,
+                                         u64_t q);
   int unsigned plus = 0;
   int unsigned minus = 0;
   for (int unsigned j = 0; j < 2 * eta; j++) begin
     int unsigned position = 2 * i * eta + j;
-    bit value = beats[position / BeatBits][position % BeatBits];
+    bit value = beats[position/BeatBits][position%BeatBits];
     if (j < eta) plus += value;
     else minus += value;
   end
@@ -170,7 +170,7 @@ class smp_regs_model;
       RegCtrl: begin
         if (!strobe[0]) return RespOkay;
         if (data[1]) begin
-          abort = 1;
+          abort  = 1;
           enable = 0;
           return RespOkay;
         end
@@ -186,7 +186,7 @@ class smp_regs_model;
           last_error_known = 1;
           active = new(config_reg[11:8], config_reg[1:0], u64_t'(modulus));
         end else if (!data[0] && enable) begin
-          enable = 0;
+          enable   = 0;
           disabled = 1;
         end
         return RespOkay;
@@ -199,7 +199,7 @@ class smp_regs_model;
         if (enable || busy) return RespSlverr;
         modulus = merge(modulus, data, strobe);
       end
-      RegIrqStatus: irq_status &= ~(data[1:0] & {2{strobe[0]}});
+      RegIrqStatus: irq_status &= ~(data[1:0] &{2{strobe[0]}});
       RegIrqEnable: if (strobe[0]) irq_enable = data[1:0];
       default: ;
     endcase

@@ -1,10 +1,10 @@
 // COVER POINTS OF THE TEST PLAN
 typedef enum int unsigned {
-  AbortIdle       = 0,  // nothing started
-  AbortMidInput   = 1,  // the current packet has not ended
-  AbortDraining   = 2,  // one polynomial, input complete, output pending
-  AbortTwoPolys   = 3,  // two polynomials in flight
-  AbortBeatOffered = 4  // a beat offered and not taken
+  AbortIdle        = 0,  // nothing started
+  AbortMidInput    = 1,  // the current packet has not ended
+  AbortDraining    = 2,  // one polynomial, input complete, output pending
+  AbortTwoPolys    = 3,  // two polynomials in flight
+  AbortBeatOffered = 4   // a beat offered and not taken
 } abort_point_e;
 
 typedef enum int unsigned {
@@ -25,7 +25,9 @@ class smp_cover;
   covergroup smp_poly_cg;
     coverpoint eta {bins eta2 = {2}; bins eta3 = {3};}
     // 17 to 255, 256 to 2^24 - 1, from 2^24
-    coverpoint q_class {bins small_q = {0}; bins mid_q = {1}; bins large_q = {2};}
+    coverpoint q_class {
+      bins small_q = {0}; bins mid_q = {1}; bins large_q = {2};
+    }
     coverpoint error {
       bins none = {ErrNone};
       bins config_error = {ErrConfig};
@@ -56,7 +58,7 @@ class smp_cover;
   endgroup
 
   function new();
-    smp_poly_cg = new();
+    smp_poly_cg  = new();
     smp_abort_cg = new();
     smp_stall_cg = new();
   endfunction
@@ -139,7 +141,7 @@ class smp_scoreboard;
 
   function new(smp_regs_model regs);
     this.regs = regs;
-    coverage = new();
+    coverage  = new();
   endfunction
 
   function void reset();
@@ -160,8 +162,8 @@ class smp_scoreboard;
     u64_t data = share0 ^ share1;
     if (input_state == InputIdle) begin
       ond_tb_report::check(regs.enable || first_beat_allowed_late, $sformatf(
-                           "first beat of a packet taken at cycle %0d while ENABLE is clear",
-                           cycle));
+                           "first beat of a packet taken at cycle %0d while ENABLE is clear", cycle
+                           ));
       current = new(next_id++, regs.active, packet, cycle);
       polys.push_back(current);
       first_beat_cycles.push_back(cycle);
@@ -191,8 +193,8 @@ class smp_scoreboard;
     bit zero_shares = share0 == 0 && share1 == 0;
     string where;
     if (polys.size() == 0) begin
-      ond_tb_report::check(0, $sformatf("output beat at cycle %0d with no polynomial started",
-                                        cycle));
+      ond_tb_report::check(0, $sformatf("output beat at cycle %0d with no polynomial started", cycle
+                           ));
       return;
     end
     poly = polys[0];
@@ -228,14 +230,23 @@ class smp_scoreboard;
     if (index < poly.complete()) begin
       u64_t expected = poly.coefficient(index);
       ond_tb_report::check((share0 + share1) % q == expected, $sformatf(
-                           "%s: shares %0d + %0d give %0d, expected %0d", where, share0, share1,
-                           (share0 + share1) % q, expected));
+                           "%s: shares %0d + %0d give %0d, expected %0d",
+                           where,
+                           share0,
+                           share1,
+                           (share0 + share1) % q,
+                           expected
+                           ));
       ond_tb_report::check(error == (poly.error == ErrLong && index == poly.params.n - 1),
                            $sformatf("%s: error flag %0d", where, error));
       if (poly.packet != null && poly.packet.golden.size() > index) begin
         ond_tb_report::check((share0 + share1) % q == poly.packet.golden[index], $sformatf(
-                             "%s: %0d against vector %s value %0d", where, (share0 + share1) % q,
-                             poly.packet.name, poly.packet.golden[index]));
+                             "%s: %0d against vector %s value %0d",
+                             where,
+                             (share0 + share1) % q,
+                             poly.packet.name,
+                             poly.packet.golden[index]
+                             ));
         vector_coefficients++;
       end
       if (keep_shares) begin
@@ -246,7 +257,11 @@ class smp_scoreboard;
     end else begin
       ond_tb_report::check(zero_shares && error, $sformatf(
                            "%s: after a short packet, expected zero shares with error, got %0d, %0d, error %0d",
-                           where, share0, share1, error));
+                           where,
+                           share0,
+                           share1,
+                           error
+                           ));
     end
     ond_tb_report::check(last == (index == poly.params.n - 1), $sformatf(
                          "%s: last flag %0d", where, last));
@@ -294,8 +309,8 @@ class smp_scoreboard;
   endfunction
 
   function void final_checks();
-    ond_tb_report::check(polys.size() == 0, $sformatf(
-                         "%0d polynomials started and not ended at the end of the test",
-                         polys.size()));
+    ond_tb_report::check(
+        polys.size() == 0, $sformatf(
+        "%0d polynomials started and not ended at the end of the test", polys.size()));
   endfunction
 endclass

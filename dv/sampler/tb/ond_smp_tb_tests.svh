@@ -15,7 +15,8 @@ task wait_polys(int unsigned count, string what);
   u64_t start = cycle;
   while (scoreboard.polys.size() < count) begin
     @(posedge vif.clk);
-    if (cycle - start > IdleTimeout) give_up($sformatf("%s: %0d polynomials never in flight", what, count));
+    if (cycle - start > IdleTimeout)
+      give_up($sformatf("%s: %0d polynomials never in flight", what, count));
   end
 endtask
 
@@ -47,12 +48,18 @@ task test_model_selftest();
   read_vectors(packets);
   foreach (packets[k]) begin
     smp_params params = packet_params[k];
-    smp_poly poly = new(0, params, packets[k], 0);
+    smp_poly   poly = new(0, params, packets[k], 0);
     foreach (packets[k].beats[i]) poly.beats.push_back(packets[k].beats[i]);
     for (int unsigned i = 0; i < params.n; i++) begin
       ond_tb_report::check(poly.coefficient(i) == packets[k].golden[i], $sformatf(
                            "model gives %0d for coefficient %0d of %s, file %0d",
-                           poly.coefficient(i), i, packets[k].name, packets[k].golden[i]));
+                           poly.coefficient(
+                               i
+                           ),
+                           i,
+                           packets[k].name,
+                           packets[k].golden[i]
+                           ));
     end
   end
   begin
@@ -66,8 +73,9 @@ task test_model_selftest();
     ond_tb_report::check(!model.config_valid(), "model takes q above 2^31");
     model.modulus = 32'h7FFF_FFFF;
     ond_tb_report::check(model.config_valid(), "model refuses q = 2^31 - 1");
-    ond_tb_report::check(model.write(RegCtrl, 32'h3, 4'hF, 0, abort, enabled, disabled) == RespOkay
-                         && abort && !enabled, "model does not treat ABORT with ENABLE as ABORT");
+    ond_tb_report::check(model.write(RegCtrl, 32'h3, 4'hF, 0, abort, enabled, disabled
+                         ) == RespOkay && abort && !enabled,
+                         "model does not treat ABORT with ENABLE as ABORT");
   end
 endtask
 
@@ -85,7 +93,9 @@ task read_vectors(ref smp_packet packets[$]);
   int list;
   list = $fopen(list_path, "r");
   if (list == 0) $fatal(1, "no case list %s", list_path);
-  while ($fgets(line, list) != 0) begin
+  while ($fgets(
+      line, list
+  ) != 0) begin
     string file_name;
     string path;
     int fd;
@@ -138,26 +148,26 @@ task test_vectors();
     expected += params.n;
   end
   wait_idle("vectors");
-  ond_tb_report::check(scoreboard.vector_coefficients == expected, $sformatf(
-                       "%0d of %0d vector coefficients compared", scoreboard.vector_coefficients,
-                       expected));
+  ond_tb_report::check(
+      scoreboard.vector_coefficients == expected, $sformatf(
+      "%0d of %0d vector coefficients compared", scoreboard.vector_coefficients, expected));
   check_registers("vectors: ");
 endtask
 
 // REGISTERS
 task test_registers();
-  logic [7:0] unmapped[4] = '{8'h24, 8'h28, 8'h40, 8'hFC};
-  logic [7:0] read_only[4] = '{RegId, RegStatus, RegPolyCount, RegErrorCount};
+  logic [ 7:0] unmapped [4] = '{8'h24, 8'h28, 8'h40, 8'hFC};
+  logic [ 7:0] read_only[4] = '{RegId, RegStatus, RegPolyCount, RegErrorCount};
   logic [31:0] data;
-  logic [1:0] resp;
+  logic [ 1:0] resp;
   check_registers("after reset: ");
 
   // unmapped offsets and read-only registers
   foreach (unmapped[i]) begin
     logic [7:0] addr = unmapped[i];
     lite_write_raw(addr, 32'hFFFF_FFFF, 4'hF, resp);
-    ond_tb_report::check(resp == RespOkay, $sformatf("write to unmapped %02h answered %0d", addr,
-                                                     resp));
+    ond_tb_report::check(resp == RespOkay, $sformatf(
+                         "write to unmapped %02h answered %0d", addr, resp));
     reg_read(addr, data);
     ond_tb_report::check(data == 0, $sformatf("unmapped %02h reads %08h", addr, data));
   end
@@ -230,7 +240,7 @@ task test_target_s1();
     foreach (etas[b]) begin
       foreach (moduli[c]) begin
         int unsigned n = sizes[a];
-        smp_params params = new($clog2(n), etas[b], moduli[c]);
+        smp_params   params = new($clog2(n), etas[b], moduli[c]);
         int unsigned first = scoreboard.first_beat_cycles.size();
         int unsigned worst = 0;
         int unsigned words = entropy_words;
@@ -239,18 +249,20 @@ task test_target_s1();
         wait_idle(params.describe());
         // every polynomial takes a seed of its own
         ond_tb_report::check(entropy_words - words >= 5 * 4, $sformatf(
-                             "S1 %s: %0d entropy words for four polynomials", params.describe(),
-                             entropy_words - words));
+                             "S1 %s: %0d entropy words for four polynomials",
+                             params.describe(),
+                             entropy_words - words
+                             ));
         for (int i = first + 1; i < scoreboard.first_beat_cycles.size(); i++) begin
           int unsigned gap = int'(scoreboard.first_beat_cycles[i] - scoreboard.first_beat_cycles[i-1]);
           if (gap > worst) worst = gap;
         end
         $display("RESULT: S1 %s: %0d cycles between first beats, bound %0d", params.describe(),
                  worst, n + 32);
-        ond_tb_report::check(scoreboard.first_beat_cycles.size() == first + 4,
-                             $sformatf("S1 %s: not four polynomials", params.describe()));
-        ond_tb_report::check(worst <= n + 32, $sformatf("S1 %s: %0d cycles, above %0d",
-                                                         params.describe(), worst, n + 32));
+        ond_tb_report::check(scoreboard.first_beat_cycles.size() == first + 4, $sformatf(
+                             "S1 %s: not four polynomials", params.describe()));
+        ond_tb_report::check(worst <= n + 32, $sformatf(
+                             "S1 %s: %0d cycles, above %0d", params.describe(), worst, n + 32));
         disable_block();
       end
     end
@@ -261,7 +273,7 @@ endtask
 task test_short_packet();
   set_traffic(15, 25, 10);
   for (int round = 0; round < 4; round++) begin
-    smp_params params = new(8 + round % 2, 2 + round / 2, round % 2 ? 17 : 3329);
+    smp_params   params = new(8 + round % 2, 2 + round / 2, round % 2 ? 17 : 3329);
     int unsigned beats = params.beats();
     enable(params);
     send_random(params, 1);
@@ -298,7 +310,7 @@ endtask
 // ABORT
 // Each case leaves the block idle and disabled
 task abort_case(string name, int unsigned in_flight, bit hold, bit during_input, logic [31:0] ctrl);
-  smp_params params = new(8, 2 + int'(rng.below(2)), rng.chance(50) ? 17 : 3329);
+  smp_params   params = new(8, 2 + int'(rng.below(2)), rng.chance(50) ? 17 : 3329);
   int unsigned closing_before = scoreboard.closing_beats;
   int unsigned open;
   enable(params);
@@ -320,12 +332,15 @@ task abort_case(string name, int unsigned in_flight, bit hold, bit during_input,
   hold_output = 0;
   wait_polys_done(name);
   ond_tb_report::check(scoreboard.closing_beats - closing_before >= (open == 0 ? 0 : 1), $sformatf(
-                       "%s: %0d closing beats for %0d polynomials open", name,
-                       scoreboard.closing_beats - closing_before, open));
+                       "%s: %0d closing beats for %0d polynomials open",
+                       name,
+                       scoreboard.closing_beats - closing_before,
+                       open
+                       ));
   // the packets not started stay with the source until ENABLE is set again
   wait_cycles(50);
-  ond_tb_report::check(scoreboard.polys.size() == 0, $sformatf("%s: a packet started after ABORT",
-                                                            name));
+  ond_tb_report::check(scoreboard.polys.size() == 0, $sformatf(
+                       "%s: a packet started after ABORT", name));
   check_registers({name, ": "});
   enable(params);
   if (in_flight == 0) send_random(params, 1);
@@ -374,7 +389,9 @@ task test_abort_edges();
     wait_polys_done("abort_edges, last beat offered");
     ond_tb_report::check(scoreboard.closing_beats - closing_before == round, $sformatf(
                          "abort_edges: %0d closing beats with the last beat offered, expected %0d",
-                         scoreboard.closing_beats - closing_before, round));
+                         scoreboard.closing_beats - closing_before,
+                         round
+                         ));
     ond_tb_report::check(scoreboard.polys_done - done_before == 1 + round,
                          "abort_edges: polynomials ended");
     check_registers("abort_edges, last beat offered: ");
@@ -402,7 +419,9 @@ task test_abort_edges();
     // a closing beat too many finds no polynomial and fails in the scoreboard
     ond_tb_report::check(scoreboard.polys_done - done_before == open, $sformatf(
                          "abort_edges: %0d polynomials ended after two ABORTs with %0d open",
-                         scoreboard.polys_done - done_before, open));
+                         scoreboard.polys_done - done_before,
+                         open
+                         ));
     check_registers("abort_edges, second abort: ");
     enable(params);
     wait_idle("abort_edges, second abort");
@@ -422,8 +441,9 @@ task test_abort_edges();
     ond_tb_knobs::entropy_gap_percent = 0;
     wait_cycles(200);
     reg_read(RegStatus, status);
-    ond_tb_report::check(!status[1] && scoreboard.polys.size() == 0,
-                         "abort_edges: READY or a packet taken after ENABLE was withdrawn in seeding");
+    ond_tb_report::check(
+        !status[1] && scoreboard.polys.size() == 0,
+        "abort_edges: READY or a packet taken after ENABLE was withdrawn in seeding");
     check_registers("abort_edges, seeding: ");
     // the waiting packet has the old length, so it is long here
     enable(next);
@@ -457,8 +477,8 @@ endtask
 task test_enable_clear_in_flight();
   set_traffic(0, 0, 0);
   for (int round = 0; round < 3; round++) begin
-    smp_params params = new(8, 2 + round % 2, 3329);
-    smp_params next = new(8 + round % 3, 3 - round % 2, 17);
+    smp_params   params = new(8, 2 + round % 2, 3329);
+    smp_params   next = new(8 + round % 3, 3 - round % 2, 17);
     int unsigned started;
     enable(params);
     send_random(params, 2);
@@ -486,10 +506,22 @@ endtask
 
 // CONFIGURATION ERRORS
 task test_config_errors();
-  logic [31:0] bad_config[$] = '{32'h0000_0800, 32'h0000_0801, 32'h0000_0702, 32'h0000_0B03,
-                                 32'h0000_0F02};
-  logic [31:0] bad_modulus[$] = '{32'd3328, 32'd15, 32'd0, 32'd1, 32'h8000_0001, 32'hFFFF_FFFF,
-                                  32'h8000_0000};
+  logic [31:0] bad_config[$] = '{
+      32'h0000_0800,
+      32'h0000_0801,
+      32'h0000_0702,
+      32'h0000_0B03,
+      32'h0000_0F02
+  };
+  logic [31:0] bad_modulus[$] = '{
+      32'd3328,
+      32'd15,
+      32'd0,
+      32'd1,
+      32'h8000_0001,
+      32'hFFFF_FFFF,
+      32'h8000_0000
+  };
   set_traffic(10, 10, 10);
   reg_write(RegIrqEnable, IrqError);
   // a packet waits at the input the whole time and must not be taken
@@ -535,7 +567,8 @@ task test_config_refused();
   begin
     logic [31:0] status;
     reg_read(RegStatus, status);
-    ond_tb_report::check(status[0] === 1'b1, "config_refused: BUSY clear with two polynomials held");
+    ond_tb_report::check(status[0] === 1'b1,
+                         "config_refused: BUSY clear with two polynomials held");
   end
   reg_write(RegConfig, 32'h0000_0802);
   reg_write(RegModulus, 32'd17, 4'b0001);
@@ -574,8 +607,8 @@ task test_modulus_change();
   set_traffic(10, 10, 10);
   scoreboard.keep_shares = 1;
   for (int round = 0; round < ChangeRounds; round++) begin
-    smp_params low = new(8, 2 + round % 2, 17);
-    smp_params high = new(8, 2 + round % 2, 3329);
+    smp_params   low = new(8, 2 + round % 2, 17);
+    smp_params   high = new(8, 2 + round % 2, 3329);
     int unsigned mark;
     run_polys(low, 2, "modulus_change at 17");
     mark = scoreboard.share1_seen.size();
@@ -588,9 +621,12 @@ task test_modulus_change();
     end
   end
   run_polys(make_params(8, 2, 17), 2, "modulus_change back at 17");
-  $display("RESULT: modulus change: first coefficient near 0 in %0d of %0d changes, %0d of %0d probed",
-           first_near, ChangeRounds, probe_near, ChangeRounds * ChangeProbe);
-  ond_tb_report::check(first_near < 4, "modulus_change: share 1 of the first coefficient stays near 0 after a change");
+  $display(
+      "RESULT: modulus change: first coefficient near 0 in %0d of %0d changes, %0d of %0d probed",
+      first_near, ChangeRounds, probe_near, ChangeRounds * ChangeProbe);
+  ond_tb_report::check(
+      first_near < 4,
+      "modulus_change: share 1 of the first coefficient stays near 0 after a change");
   ond_tb_report::check(probe_near < 10, "modulus_change: share 1 near 0 too often after a change");
   check_registers("modulus_change: ");
 endtask
@@ -635,7 +671,8 @@ task test_entropy_stall();
     wait_cycles(3000);
     ond_tb_report::check(scoreboard.first_beat_cycles.size() <= started + 2, $sformatf(
                          "entropy_stall: %0d polynomials started without entropy",
-                         scoreboard.first_beat_cycles.size() - started));
+                         scoreboard.first_beat_cycles.size() - started
+                         ));
     ond_tb_knobs::entropy_gap_percent = 60;
     wait_idle("entropy_stall");
   end
@@ -692,9 +729,9 @@ task test_reset_traffic();
     data = vif.s_axil_rdata;
     resp = vif.s_axil_rresp;
     vif.s_axil_rready <= 1'b0;
-    ond_tb_report::check(resp == RespOkay && data == (round % 2 ? SamplerId : 32'h0), $sformatf(
-                         "reset_traffic: first read after reset gives %08h, response %0d", data,
-                         resp));
+    ond_tb_report::check(
+        resp == RespOkay && data == (round % 2 ? SamplerId : 32'h0), $sformatf(
+        "reset_traffic: first read after reset gives %08h, response %0d", data, resp));
     ond_tb_report::check(vif.in_valid === 1'b1 && scoreboard.polys.size() == 0,
                          "reset_traffic: the offered packet was taken with ENABLE clear");
     check_registers($sformatf("reset_traffic round %0d: ", round));
@@ -744,20 +781,23 @@ task stats_case(u64_t q, real critical);
     if (scoreboard.value_seen[i] == 0) zero_share0.push_back(scoreboard.share0_seen[i]);
   end
   statistic = chi_square(scoreboard.share0_seen, q, count);
-  $display("RESULT: chi-square of share 0 at q %0d: %.2f, %0d degrees of freedom, %0d samples, critical %.3f at 0.001",
-           q, statistic, q - 1, count, critical);
-  ond_tb_report::check(count == StatsRepeats * params.n && statistic < critical,
-                       $sformatf("share 0 not uniform at q %0d", q));
+  $display(
+      "RESULT: chi-square of share 0 at q %0d: %.2f, %0d degrees of freedom, %0d samples, critical %.3f at 0.001",
+      q, statistic, q - 1, count, critical);
+  ond_tb_report::check(count == StatsRepeats * params.n && statistic < critical, $sformatf(
+                       "share 0 not uniform at q %0d", q));
   statistic = chi_square(scoreboard.share1_seen, q, count);
-  $display("RESULT: chi-square of share 1 at q %0d: %.2f, %0d degrees of freedom, %0d samples, critical %.3f at 0.001",
-           q, statistic, q - 1, count, critical);
-  ond_tb_report::check(count == StatsRepeats * params.n && statistic < critical,
-                       $sformatf("share 1 not uniform at q %0d", q));
+  $display(
+      "RESULT: chi-square of share 1 at q %0d: %.2f, %0d degrees of freedom, %0d samples, critical %.3f at 0.001",
+      q, statistic, q - 1, count, critical);
+  ond_tb_report::check(count == StatsRepeats * params.n && statistic < critical, $sformatf(
+                       "share 1 not uniform at q %0d", q));
   statistic = chi_square(zero_share0, q, count);
-  $display("RESULT: chi-square of share 0 where c = 0 at q %0d: %.2f, %0d degrees of freedom, %0d samples, critical %.3f at 0.001",
-           q, statistic, q - 1, count, critical);
-  ond_tb_report::check(count > 10 * q && statistic < critical,
-                       $sformatf("share 0 of zero coefficients not uniform at q %0d", q));
+  $display(
+      "RESULT: chi-square of share 0 where c = 0 at q %0d: %.2f, %0d degrees of freedom, %0d samples, critical %.3f at 0.001",
+      q, statistic, q - 1, count, critical);
+  ond_tb_report::check(count > 10 * q && statistic < critical, $sformatf(
+                       "share 0 of zero coefficients not uniform at q %0d", q));
 endtask
 
 task test_share_stats();
@@ -770,7 +810,7 @@ endtask
 // Random configurations, packet lengths, stalls, aborts and ENABLE clears
 task test_random_traffic();
   for (int round = 0; round < 12; round++) begin
-    smp_params params = random_params();
+    smp_params   params = random_params();
     int unsigned count = 2 + int'(rng.below(4));
     set_traffic(int'(rng.below(30)), int'(rng.below(50)), int'(rng.below(40)));
     enable(params);
@@ -780,7 +820,9 @@ task test_random_traffic();
       else if (rng.chance(15)) extra = int'(1 + rng.below(8));
       send_random(params, 1, extra);
     end
-    case (rng.below(4))
+    case (rng.below(
+        4
+    ))
       0: begin
         wait_cycles(int'(rng.below(params.n * 2)));
         if (scoreboard.input_state == InputPoly) begin

@@ -71,20 +71,25 @@ module tb_smp;
   output_held :
   assert property (@(posedge clk) disable iff (!tb_if.rst_n)
     tb_if.out_valid && !tb_if.out_ready |=> tb_if.out_valid
-      && $stable({tb_if.out_share0, tb_if.out_share1, tb_if.out_last, tb_if.out_error}))
+      && $stable(
+      {tb_if.out_share0, tb_if.out_share1, tb_if.out_last, tb_if.out_error}
+  ))
   else ond_tb_report::check(0, "output beat withdrawn or changed while not taken");
 
   input_held :
   assert property (@(posedge clk) disable iff (!tb_if.rst_n)
     tb_if.in_valid && !tb_if.in_ready |=> tb_if.in_valid
-      && $stable({tb_if.in_share0, tb_if.in_share1, tb_if.in_last}))
+      && $stable(
+      {tb_if.in_share0, tb_if.in_share1, tb_if.in_last}
+  ))
   else ond_tb_report::check(0, "source withdrew or changed a beat");
 
   output_known :
-  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
-    !$isunknown({tb_if.out_valid, tb_if.in_ready, entropy_ready, tb_if.irq})
-      && (!tb_if.out_valid || !$isunknown({tb_if.out_share0, tb_if.out_share1, tb_if.out_last,
-                                           tb_if.out_error})))
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n) !$isunknown(
+      {tb_if.out_valid, tb_if.in_ready, entropy_ready, tb_if.irq}
+  ) && (!tb_if.out_valid || !$isunknown(
+      {tb_if.out_share0, tb_if.out_share1, tb_if.out_last, tb_if.out_error}
+  )))
   else ond_tb_report::check(0, "control output or offered beat unknown");
 
   // An output register that holds no beat must hold zero shares
@@ -110,15 +115,15 @@ module tb_smp;
 
   // TEST
   smp_env env;
-  u64_t max_cycles;
-  u64_t cycle;
+  u64_t   max_cycles;
+  u64_t   cycle;
 
   always @(posedge clk) cycle++;
 
   initial begin
     string test_name;
     string cases_dir;
-    u64_t seed;
+    u64_t  seed;
     tb_if.rst_n = 1'b1;
     tb_if.checks_en = 1'b1;
     tb_if.s_axil_awaddr = '0;

@@ -79,7 +79,7 @@ module tb_smp_adder_b2a;
   function automatic smp_cfg_t make_cfg(u64_t modulus);
     smp_cfg_t value;
     int unsigned k = bit_length(modulus);
-    value = '0;
+    value   = '0;
     value.q = coef_t'(modulus);
     value.k = 5'(k);
     value.m = 3'((u64_t'(1) << (k + 2)) / modulus);
@@ -96,9 +96,9 @@ module tb_smp_adder_b2a;
     ctrl.zero = rng.chance(zero_percent);
     if (ctrl.zero) ctrl.error = SmpErrShort;
     ctrl_in <= ctrl;
-    group0 <= mask;
-    group1 <= mask ^ value_a_b;
-    fresh <= FreshBits'(rng.next());
+    group0  <= mask;
+    group1  <= mask ^ value_a_b;
+    fresh   <= FreshBits'(rng.next());
     for (int lane = 0; lane < ond_smp_pkg::NumLanes; lane++) r[lane] <= coef_t'(rng.below(q));
     advance <= !hold;
     @(posedge clk);
@@ -119,8 +119,13 @@ module tb_smp_adder_b2a;
         ond_tb_report::check(u64_t'(c0) < q && u64_t'(c1) < q, $sformatf(
                              "q %0d: share out of range (%0d, %0d)", q, c0, c1));
         ond_tb_report::check((u64_t'(c0) + u64_t'(c1)) % q == entry.value, $sformatf(
-                             "q %0d: %0d + %0d gives %0d, expected %0d", q, c0, c1,
-                             (u64_t'(c0) + u64_t'(c1)) % q, entry.value));
+                             "q %0d: %0d + %0d gives %0d, expected %0d",
+                             q,
+                             c0,
+                             c1,
+                             (u64_t'(c0) + u64_t'(c1)) % q,
+                             entry.value
+                             ));
         if (entry.ctrl.zero) begin
           ond_tb_report::check(c0 == '0 && c1 == '0, $sformatf(
                                "q %0d: zero beat with shares %0d, %0d", q, c0, c1));
@@ -165,17 +170,19 @@ module tb_smp_adder_b2a;
     // the eta 2 cases are those with both third bits zero in both shares
     for (int unsigned bits = 0; bits < 64; bits++) begin
       for (int unsigned split = 0; split < 64; split++) begin
-        while (rng.chance(stall_percent)) begin
-          step(rng.chance(50), make_group(int'(rng.below(64)), 1),
-               make_group(int'(rng.below(64)), 1), 1);
+        while (rng.chance(
+            stall_percent
+        )) begin
+          step(rng.chance(50), make_group(int'(rng.below(64)), 1), make_group(int'(rng.below(64)), 1
+               ), 1);
         end
         step(1, make_group(bits, 1), make_group(split, 1), 0);
       end
     end
     zero_percent = 10;
     repeat (2000) begin
-      step(rng.chance(80), make_group(int'(rng.below(64)), rng.chance(50)),
-           make_group(int'(rng.below(64)), 1), rng.chance(stall_percent));
+      step(rng.chance(80), make_group(int'(rng.below(64)), rng.chance(50)), make_group(
+           int'(rng.below(64)), 1), rng.chance(stall_percent));
     end
     drain();
 
@@ -185,7 +192,7 @@ module tb_smp_adder_b2a;
            rng.chance(stall_percent));
       if (rng.chance(5)) begin
         ctrl_in <= '0;
-        flush <= 1'b1;
+        flush   <= 1'b1;
         advance <= 1'b1;
         @(posedge clk);
         flush <= 1'b0;
