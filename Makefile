@@ -449,11 +449,11 @@ define smp_test_rule
 $(SMP_TEST_DIR)/top_$(1).log: FORCE
 	@mkdir -p $$(dir $$@)
 	@echo "run sampler $(1)"
-	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
+	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) +seed=$(SEED) +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
 $(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log: FORCE
 	@mkdir -p $$(dir $$@)
 	@echo "run sampler $(1) (random start $(smp_start_name))"
-	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) \
+	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) +seed=$(SEED) \
 	  $(SIM_RANDOM)$(smp_start_seed) $(SIM_RANDOM_SCOPE) ond_smp_top +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
 SMP_LOGS += $(SMP_TEST_DIR)/top_$(1).log $(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log
 endef
@@ -462,11 +462,11 @@ define smp_unit_rule
 $(SMP_TEST_DIR)/unit_$(2).log: FORCE
 	@mkdir -p $$(dir $$@)
 	@echo "run sampler unit $(1)"
-	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) > $$@ 2>&1; echo $$$$? > $$@.rc
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) +seed=$(SEED) > $$@ 2>&1; echo $$$$? > $$@.rc
 $(SMP_TEST_DIR)/unit_$(2).$(smp_start_name).log: FORCE
 	@mkdir -p $$(dir $$@)
 	@echo "run sampler unit $(1) (random start $(smp_start_name))"
-	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) \
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) +seed=$(SEED) \
 	  $(SIM_RANDOM)$(smp_start_seed) $(SIM_RANDOM_SCOPE) $(SMP_START_UNIT) > $$@ 2>&1; echo $$$$? > $$@.rc
 SMP_LOGS += $(SMP_TEST_DIR)/unit_$(2).log $(SMP_TEST_DIR)/unit_$(2).$(smp_start_name).log
 endef
