@@ -346,8 +346,10 @@ Verification
 We verify the sampler from this specification alone, with a class-based
 testbench (``tb_smp``) of the whole block, a unit testbench of the masked
 adder and converter, and vector files. ``make sampler-test`` runs every test
-once from reset and once more from random register contents of
-``ond_smp_top`` (start seed ``flint``), with assertions on.
+once from reset and once more from random register contents (start seed
+``flint``), of ``ond_smp_top`` for the block's tests and of ``ond_smp_b2a``
+for the unit test, with assertions on. ``SEED`` sets the testbench's own
+random choices as well as the simulator's.
 ``make sampler-vectors`` rewrites the vector files and compares them with the
 committed ones.
 
