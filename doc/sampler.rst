@@ -405,8 +405,9 @@ modulus_change             q from 17 to 3,329 and back, with a share check (M3)
 eta_change                 eta and n changed between polynomials
 entropy_stall              no READY and no first beat before seeding, and full entropy
                            stalls in mid-stream
-reset_traffic              reset in mid-polynomial, then a register read and an offered
-                           packet in the first cycle after it
+reset_traffic              reset in mid-polynomial, some with a write response owed,
+                           then a register read and an offered packet in the first
+                           cycle after it
 share_stats                uniform shares for one fixed stream
 random_traffic             random configurations, lengths, stalls, aborts and clears
 unit adder_b2a             ``ond_smp_popcount`` and ``ond_smp_b2a`` together: every a,

@@ -696,6 +696,16 @@ task test_reset_traffic();
     send_random(params, 3, round == 2 ? 1 : 0);
     wait_cycles(50 + int'(rng.below(params.n * 2)));
 
+    // in every other round a write response is owed when reset comes
+    if (round % 2 == 0) begin
+      vif.s_axil_awaddr  <= RegIrqEnable;
+      vif.s_axil_awvalid <= 1'b1;
+      vif.s_axil_wdata   <= 32'h0;
+      vif.s_axil_wstrb   <= 4'hF;
+      vif.s_axil_wvalid  <= 1'b1;
+      vif.s_axil_bready  <= 1'b0;
+      wait_cycles(4);
+    end
     in_reset = 1;
     vif.rst_n <= 1'b0;
     vif.s_axil_awvalid <= 1'b0;
@@ -719,6 +729,7 @@ task test_reset_traffic();
     vif.s_axil_rready <= 1'b1;
     do begin
       @(posedge vif.clk);
+      ond_tb_report::check(!vif.s_axil_bvalid, "reset_traffic: write response after reset");
       if (++waited > LiteTimeout) give_up("reset_traffic: read after reset not accepted");
     end while (!vif.s_axil_arready);
     vif.s_axil_arvalid <= 1'b0;
