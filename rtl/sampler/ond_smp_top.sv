@@ -436,6 +436,7 @@ module ond_smp_top
   `OND_ASSERT(OutZeroBeatZeroShares,
               out_valid_o && head_ctrl.zero |-> out_share0_o == '0 && out_share1_o == '0)
   `OND_ASSERT(OutEmptyEntriesZero, !out_ctrl_q[1].valid |-> out_s0_q[1] == '0 && out_s1_q[1] == '0)
+  `OND_ASSERT(OutHeadEmptyZero, !out_ctrl_q[0].valid |-> out_s0_q[0] == '0 && out_s1_q[0] == '0)
   `OND_ASSERT(OutSharesInRange, out_valid_o |-> out_s0_q[0] < cfg_q.q && out_s1_q[0] < cfg_q.q)
   `OND_ASSERT(OutTagInOrder, out_valid_o |-> head_ctrl.tag == out_tag_q)
   `OND_ASSERT(ClosingOnlyWhenDrained, close_push |-> !b2a_ctrl.valid)
