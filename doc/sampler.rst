@@ -173,7 +173,8 @@ entropy port idle                                   the sampler waits
 When ENABLE is clear and the block is not busy, the mask generator's state
 and the FIFOs are cleared. A share register whose stage holds no valid
 coefficient loads zero, so no share or mask outlives its polynomial in the
-block.
+block. The unpacker, the bit adder, the converter and the output buffer each
+assert this rule for every one of their stages.
 
 Performance
 -----------
@@ -750,7 +751,9 @@ entropy_stall              no READY and no first beat before seeding, and full e
                            stalls in mid-stream
 reset_traffic              reset in mid-polynomial, some with a write response owed,
                            then a register read and an offered packet in the first
-                           cycle after it
+                           cycle after it; with no entropy given, ``in_ready_o`` stays
+                           low while ENABLE is clear and for 200 cycles after it is
+                           accepted, and READY stays clear
 share_stats                uniform shares for one fixed stream
 random_traffic             random configurations, lengths, stalls, aborts and clears
 unit adder_b2a             ``ond_smp_popcount`` and ``ond_smp_b2a`` together: every a,

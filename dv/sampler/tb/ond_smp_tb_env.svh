@@ -4,6 +4,7 @@
 class smp_env;
   localparam int unsigned LiteTimeout = 2000;
   localparam u64_t IdleTimeout = 200_000;
+  localparam int unsigned SeedWaitCycles = 200;  // watched after ENABLE with no entropy given
 
   virtual ond_smp_tb_if vif;
   smp_regs_model regs;
@@ -296,11 +297,15 @@ class smp_env;
 
   // OPERATION
   task enable(smp_params params);
+    request_enable(params);
+    wait_ready();
+  endtask
+
+  task request_enable(smp_params params);
     reg_write(RegConfig, {20'b0, 4'(params.log_n), 6'b0, 2'(params.eta)});
     reg_write(RegModulus, 32'(params.q));
     reg_write(RegCtrl, CtrlEnable);
     ond_tb_report::check(regs.enable, $sformatf("ENABLE refused for %s", params.describe()));
-    wait_ready();
   endtask
 
   task wait_ready();

@@ -689,6 +689,7 @@ task test_reset_traffic();
     smp_params next = random_params();
     logic [31:0] data;
     logic [1:0] resp;
+    logic [31:0] status;
     int unsigned waited = 0;
     set_traffic(10, 20, 10);
     reg_write(RegIrqEnable, 32'h3);
@@ -722,6 +723,10 @@ task test_reset_traffic();
     send_random(next, 1);
     wait_cycles(2);
 
+    // The entropy port stays silent after reset until the check after ENABLE
+    // below, so the generator cannot be seeded and READY must not rise.
+    ond_tb_knobs::entropy_gap_percent = 100;
+
     // first cycle after reset
     vif.rst_n <= 1'b1;
     vif.s_axil_araddr <= round % 2 ? RegId : RegCtrl;
@@ -730,11 +735,13 @@ task test_reset_traffic();
     do begin
       @(posedge vif.clk);
       ond_tb_report::check(!vif.s_axil_bvalid, "reset_traffic: write response after reset");
+      ond_tb_report::check(!vif.in_ready, "reset_traffic: in_ready_o high with ENABLE clear");
       if (++waited > LiteTimeout) give_up("reset_traffic: read after reset not accepted");
     end while (!vif.s_axil_arready);
     vif.s_axil_arvalid <= 1'b0;
     while (!vif.s_axil_rvalid) begin
       @(posedge vif.clk);
+      ond_tb_report::check(!vif.in_ready, "reset_traffic: in_ready_o high with ENABLE clear");
       if (++waited > LiteTimeout) give_up("reset_traffic: read after reset got no data");
     end
     data = vif.s_axil_rdata;
@@ -747,8 +754,21 @@ task test_reset_traffic();
                          "reset_traffic: the offered packet was taken with ENABLE clear");
     check_registers($sformatf("reset_traffic round %0d: ", round));
 
-    // the offered packet runs once enabled
-    enable(next);
+    // ENABLE accepted with no seed
+    request_enable(next);
+    repeat (SeedWaitCycles) begin
+      @(posedge vif.clk);
+      ond_tb_report::check(!vif.in_ready,
+                           "reset_traffic: in_ready_o high before the FIFOs were filled");
+    end
+    reg_read(RegStatus, status);
+    ond_tb_report::check(!status[1], "reset_traffic: STATUS.READY set before the FIFOs were filled");
+    ond_tb_report::check(scoreboard.polys.size() == 0,
+                         "reset_traffic: first beat taken before the FIFOs were filled");
+
+    // the offered packet runs once seeded
+    set_traffic(10, 20, 10);
+    wait_ready();
     send_random(next, 1);
     wait_idle("reset_traffic, after reset");
     disable_block();
