@@ -616,7 +616,9 @@ ABORT, the closing beats and the first coefficients of a polynomial, but not
 a polynomial that runs to its beat n, nor two polynomials in flight. Those cases are covered in simulation only, by
 the same properties bound into the top-level testbench through
 ``formal/sampler/sampler_props.f``. There the checked index moves on by five
-with every polynomial.
+with every polynomial. The same file list is part of the top-level
+testbench, so every test of ``make sampler-test`` also runs these properties
+as concurrent assertions.
 
 Results of ``make sampler-leak`` (eta 3, q = 3,329, n = 256, window of 40
 cycles, output always ready):

@@ -7,3 +7,4 @@
 ond_smp_tb_if.sv
 ond_smp_tb_pkg.sv
 tb_smp.sv
+-F ../../../formal/sampler/sampler_props.f
