@@ -679,12 +679,17 @@ M40   z written into the share-1 register of a lane       caught by the low-bit 
 
 M40 also breaks the output values, which the run reports as mismatches. M37
 and M38 show the point of part (b): the register values stay masked, and
-only a probe on the cone of the next register sees both shares. M36 leaks only
-weakly, because the candidates are 33-bit slices that do not line up with the
-64-bit words of the instances and the lane FIFOs decouple the lanes. For M39,
-the two sharings that meet in that gadget come from gadgets with their own
-fresh bits, so it may not leak at first order at all. Both stand in the
-known-issues list of the mutants.
+only a probe on the cone of the next register sees both shares.
+
+M36 does leak at first order. Lane 1's candidates become lane 0's shifted by
+two bits, so where both lanes pop entries of one keystream step, the probe on
+``partial_s0_q`` holds both lanes' share-0 values under related masks. The
+relation passes through the reduction mod q and a random sign per lane, so
+the bit pairs and low-bit tuples see little of it. M39 does not leak at first
+order. The sum gadget's output already carries its own fresh bit, which no
+probe holding a share of that output sees in any other member, so the refresh
+only matters for composition at higher order. Both stand in the known-issues
+list of the mutants with these reasons.
 
 Verification
 ------------
