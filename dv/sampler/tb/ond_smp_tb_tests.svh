@@ -691,6 +691,7 @@ task test_reset_traffic();
     logic [1:0] resp;
     logic [31:0] status;
     int unsigned waited = 0;
+    bit watching = 0;
     set_traffic(10, 20, 10);
     reg_write(RegIrqEnable, 32'h3);
     enable(params);
@@ -754,17 +755,22 @@ task test_reset_traffic();
                          "reset_traffic: the offered packet was taken with ENABLE clear");
     check_registers($sformatf("reset_traffic round %0d: ", round));
 
-    // ENABLE accepted with no seed
+    // ENABLE accepted with no seed, watched from the first register write
+    watching = 1;
+    fork
+      while (watching) begin
+        @(posedge vif.clk);
+        ond_tb_report::check(!vif.in_ready,
+                             "reset_traffic: in_ready_o high before the FIFOs were filled");
+      end
+    join_none
     request_enable(next);
-    repeat (SeedWaitCycles) begin
-      @(posedge vif.clk);
-      ond_tb_report::check(!vif.in_ready,
-                           "reset_traffic: in_ready_o high before the FIFOs were filled");
-    end
+    wait_cycles(SeedWaitCycles);
     reg_read(RegStatus, status);
     ond_tb_report::check(!status[1], "reset_traffic: STATUS.READY set before the FIFOs were filled");
     ond_tb_report::check(scoreboard.polys.size() == 0,
                          "reset_traffic: first beat taken before the FIFOs were filled");
+    watching = 0;
 
     // the offered packet runs once seeded
     set_traffic(10, 20, 10);
