@@ -494,8 +494,10 @@ module ond_smp_b2a
   `OND_ASSERT(B2aStage1EmptyIsZero, !load[1] |-> {bit_s0_q, bit_s1_q, mask_q} == '0)
   `OND_ASSERT(B2aStage2EmptyIsZero, !load[2] |-> {z_s1_q, bit2_s0_q, mask2_q} == '0)
   `OND_ASSERT(B2aStage3EmptyIsZero, !load[3] |-> {arith_s0_q, arith_s1_q} == '0)
-  `OND_ASSERT(B2aStage4EmptyIsZero,
-              !load[4] |-> {low_s0_q, low_s1_q, twice_s0_q, twice_s1_q, four_p1_s0_q, four_p1_s1_q} == '0)
-  `OND_ASSERT(B2aStage5EmptyIsZero, !load[5] |-> {partial_s0_q, partial_s1_q, four_s0_q, four_s1_q} == '0)
+  `OND_ASSERT(
+      B2aStage4EmptyIsZero,
+      !load[4] |-> {low_s0_q, low_s1_q, twice_s0_q, twice_s1_q, four_p1_s0_q, four_p1_s1_q} == '0)
+  `OND_ASSERT(B2aStage5EmptyIsZero,
+              !load[5] |-> {partial_s0_q, partial_s1_q, four_s0_q, four_s1_q} == '0)
 
 endmodule

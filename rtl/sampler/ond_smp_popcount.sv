@@ -308,12 +308,12 @@ module ond_smp_popcount
   `OND_ASSERT(PopcountEmptyIsZero, !(ctrl_o.valid && !ctrl_o.zero) |-> y0_o == '0 && y1_o == '0)
   `OND_ASSERT(PopcountStage1EmptyIsZero,
               !load[1] |-> {bit0_p1_s0_q, bit0_p1_s1_q, fresh_p1_q} == '0)
-  `OND_ASSERT(PopcountStage2EmptyIsZero,
-              !load[2] |-> {refresh_s0_q, refresh_s1_q, carry_xor_s0_q, carry_xor_s1_q,
-                            bit0_p2_s0_q, bit0_p2_s1_q, fresh_p2_q} == '0)
-  `OND_ASSERT(PopcountStage3EmptyIsZero,
-              !(ctrl_o.valid && !ctrl_o.zero) |-> {carry2_s0_q, carry2_s1_q, bit1_s0_q, bit1_s1_q,
-                                                   bit0_p3_s0_q, bit0_p3_s1_q} == '0)
+  `OND_ASSERT(
+      PopcountStage2EmptyIsZero,
+      !load[2] |-> {refresh_s0_q, refresh_s1_q, carry_xor_s0_q, carry_xor_s1_q, bit0_p2_s0_q, bit0_p2_s1_q, fresh_p2_q} == '0)
+  `OND_ASSERT(
+      PopcountStage3EmptyIsZero,
+      !(ctrl_o.valid && !ctrl_o.zero) |-> {carry2_s0_q, carry2_s1_q, bit1_s0_q, bit1_s1_q, bit0_p3_s0_q, bit0_p3_s1_q} == '0)
   `OND_COVER(PopcountZeroBeat, advance_i && ctrl_i.valid && ctrl_i.zero)
 
 endmodule

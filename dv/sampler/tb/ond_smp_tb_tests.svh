@@ -767,7 +767,8 @@ task test_reset_traffic();
     request_enable(next);
     wait_cycles(SeedWaitCycles);
     reg_read(RegStatus, status);
-    ond_tb_report::check(!status[1], "reset_traffic: STATUS.READY set before the FIFOs were filled");
+    ond_tb_report::check(!status[1],
+                         "reset_traffic: STATUS.READY set before the FIFOs were filled");
     ond_tb_report::check(scoreboard.polys.size() == 0,
                          "reset_traffic: first beat taken before the FIFOs were filled");
     watching = 0;
