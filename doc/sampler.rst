@@ -685,7 +685,10 @@ M36 does leak at first order. Lane 1's candidates become lane 0's shifted by
 two bits, so where both lanes pop entries of one keystream step, the probe on
 ``partial_s0_q`` holds both lanes' share-0 values under related masks. The
 relation passes through the reduction mod q and a random sign per lane, so
-the bit pairs and low-bit tuples see little of it. M39 does not leak at first
+the short run misses it. The eta 2, q = 17 configuration of
+``make sampler-leak-full``, run on the mutant, catches it in the bit pairs of
+``low_s0_q`` and ``twice_s0_q`` (abs(t) 26.0 in both halves, 63 points over
+4.5). M39 does not leak at first
 order. The sum gadget's output already carries its own fresh bit, which no
 probe holding a share of that output sees in any other member, so the refresh
 only matters for composition at higher order. Both stand in the known-issues
