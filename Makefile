@@ -60,6 +60,8 @@ ci: tools-present
 	$(MAKE) elab
 	$(MAKE) test
 	$(MAKE) formal
+	$(MAKE) sampler-formal
+	$(MAKE) sampler-leak
 	$(MAKE) coverage
 	$(MAKE) mutants
 
@@ -139,13 +141,45 @@ top: $(TOP_LOGS)
 start: $(START_LOGS)
 	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(START_LOGS)
 
-test: $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) vectors
-	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS)
+# SAMPLER UNITS
+# unit:testbench:module, each run plainly and from random register contents
+SAMPLER_UNIT_TESTS := prng:tb_prng:ond_smp_prng \
+                      uniform:tb_uniform:ond_smp_uniform \
+                      regs:tb_regs:ond_smp_regs
+SAMPLER_START      := ember:4711
+
+define sampler_unit_rule
+$(TEST_DIR)/sampler/unit_$(1).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler unit $(1)"
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) > $$@ 2>&1; \
+	  echo $$$$? > $$@.rc
+$(TEST_DIR)/sampler/unit_$(1).$(word 1,$(subst :, ,$(SAMPLER_START))).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler unit $(1) (random start $(word 1,$(subst :, ,$(SAMPLER_START))))"
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) \
+	  $(SIM_RANDOM)$(word 2,$(subst :, ,$(SAMPLER_START))) $(SIM_RANDOM_SCOPE) $(3) > $$@ 2>&1; \
+	  echo $$$$? > $$@.rc
+SAMPLER_UNIT_LOGS += $(TEST_DIR)/sampler/unit_$(1).log \
+                     $(TEST_DIR)/sampler/unit_$(1).$(word 1,$(subst :, ,$(SAMPLER_START))).log
+endef
+
+sampler_field = $(word $(1),$(subst :, ,$(2)))
+$(foreach triple,$(SAMPLER_UNIT_TESTS),$(eval $(call sampler_unit_rule,$(call sampler_field,1,$(triple)),$(call sampler_field,2,$(triple)),$(call sampler_field,3,$(triple)))))
+
+.PHONY: sampler-unit
+sampler-unit: $(SAMPLER_UNIT_LOGS)
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(SAMPLER_UNIT_LOGS)
+
+test: $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) $(SAMPLER_UNIT_LOGS) vectors
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) \
+	  $(SAMPLER_UNIT_LOGS)
 
 # The committed vector files must match what their generator writes
 vectors:
 	@mkdir -p $(BUILD_DIR)/vectors
 	$(PYTHON) dv/scripts/gen_vectors.py --out $(BUILD_DIR)/vectors
+	$(PYTHON) dv/scripts/smp_trivium.py --out $(BUILD_DIR)/vectors
 	diff -r -q $(BUILD_DIR)/vectors dv/tests/cases
 
 # COVERAGE
@@ -422,7 +456,219 @@ $(foreach build,$(BUILDS),$(foreach kind,$(FLIP_KINDS),\
 flips: $(FLIP_TARGETS)
 
 
+# SAMPLER LEAKAGE
+# Fixed-versus-random t-test of the sampler (target S2). Probes come from the
+# synthesized netlist, values from a Verilator model of the RTL that exposes
+# every register. sampler-leak is the short run of continuous integration;
+# sampler-leak-full runs more traces and every configuration below.
+LEAK_DIR      := $(BUILD_DIR)/sampler/leak
+LEAK_SDC      := syn/ond_top.sdc
+LEAK_SOURCES   = $(addprefix rtl/,$(filter-out +incdir+%,$(shell cat rtl/ond_sampler.f)))
+LEAK_LIBERTY   = $(addprefix $(ASAP7_PLATFORM)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+                   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+                   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# These units hold public configuration and counters, or randomness that
+# never meets the data, so their cells get no probe of their own. Their
+# registers are still tested bit by bit, and as members of other probes.
+LEAK_SKIP     := u_regs/ u_prng/ u_uniform/
+LEAK_FLAGS    := --cc --exe --build -O2 --public-flat-rw --assert -Wno-fatal -Wno-lint -Wno-style \
+                 -CFLAGS "-O2 -std=c++17" -j 2
+
+# name:traces:window:eta:q:percent of cycles with output ready:seed
+LEAK_SHORT    := short:6000:40:3:3329:100:leak-short
+LEAK_FULL     := eta3-q3329:20000:64:3:3329:100:leak-full-kyber \
+                 eta2-q17:20000:64:2:17:100:leak-full-small-q \
+                 eta3-q2147483647-stalls:20000:64:3:2147483647:80:leak-full-wide-q-stalls
+
+.PHONY: sampler-leak sampler-leak-full
+
+$(LEAK_DIR)/synth/ond_smp_top.v: $(LEAK_SOURCES) $(LEAK_SDC)
+	@mkdir -p $(LEAK_DIR)/synth
+	$(SYNTH) $(SYNTH_SCRIPT) ond_smp_top rtl/ond_sampler.f $(LEAK_SDC) $(LEAK_DIR)/synth \
+	  $(ASAP7_PLATFORM) > $(LEAK_DIR)/synth/synth.log 2>&1 \
+	  || { tail -20 $(LEAK_DIR)/synth/synth.log; exit 1; }
+
+$(LEAK_DIR)/probes.txt: $(LEAK_DIR)/synth/ond_smp_top.v dv/sampler/leak/probes.py
+	$(PYTHON) dv/sampler/leak/probes.py $< $(LEAK_DIR)/synth/registers.tsv $@ \
+	  --liberty $(LEAK_LIBERTY) --skip $(LEAK_SKIP)
+
+$(LEAK_DIR)/obj/leak: $(LEAK_SOURCES) dv/sampler/leak/leak_main.cpp
+	@mkdir -p $(LEAK_DIR)
+	verilator $(LEAK_FLAGS) -F rtl/ond_sampler.f dv/sampler/leak/leak_main.cpp \
+	  --top-module ond_smp_top -Mdir $(LEAK_DIR)/obj -o leak > $(LEAK_DIR)/build.log 2>&1 \
+	  || { tail -20 $(LEAK_DIR)/build.log; exit 1; }
+
+leak_field = $(word $(2),$(subst :, ,$(1)))
+
+define leak_rule
+$(LEAK_DIR)/$(call leak_field,$(1),1).txt: $(LEAK_DIR)/obj/leak $(LEAK_DIR)/probes.txt FORCE
+	@echo "run leakage $(call leak_field,$(1),1)"
+	@$(LEAK_DIR)/obj/leak +probes=$(LEAK_DIR)/probes.txt +report=$$@ \
+	  +traces=$(call leak_field,$(1),2) +window=$(call leak_field,$(1),3) \
+	  +eta=$(call leak_field,$(1),4) +q=$(call leak_field,$(1),5) +ready=$(call leak_field,$(1),6) \
+	  +seed=$(call leak_field,$(1),7) \
+	  > $(LEAK_DIR)/$(call leak_field,$(1),1).log 2>&1; \
+	  status=$$$$?; cat $(LEAK_DIR)/$(call leak_field,$(1),1).log; exit $$$$status
+endef
+
+$(foreach run,$(LEAK_SHORT) $(LEAK_FULL),$(eval $(call leak_rule,$(run))))
+
+sampler-leak: $(LEAK_DIR)/$(call leak_field,$(LEAK_SHORT),1).txt
+
+sampler-leak-full: $(foreach run,$(LEAK_FULL),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
+
+# SAMPLER FORMAL
+# Bounded proofs of the sampler's stream properties at n = 16, with the mask
+# generator's keystream valid left free (depths in formal/sampler/sampler.sby),
+# and their cover points
+.PHONY: sampler-formal
+
+sampler-formal:
+	sby -f -d $(BUILD_DIR)/formal/sampler_counts formal/sampler/sampler.sby counts
+	sby -f -d $(BUILD_DIR)/formal/sampler_data formal/sampler/sampler.sby data
+	sby -f -d $(BUILD_DIR)/formal/sampler_cover formal/sampler/sampler.sby cover
+
 clean:
 	rm -rf $(BUILD_DIR)
 
 FORCE:
+
+# SAMPLER RTL
+SAMPLER_TOP       := ond_smp_top
+SAMPLER_LIST      := rtl/ond_sampler.f
+SAMPLER_SYNTH_DIR := $(BUILD_DIR)/sampler/synth
+
+# instance:module of every sampler unit kept as its own level
+SAMPLER_UNITS := u_regs:ond_smp_regs \
+                 u_prng:ond_smp_prng \
+                 u_uniform:ond_smp_uniform \
+                 u_unpack:ond_smp_unpack \
+                 u_popcount:ond_smp_popcount \
+                 u_b2a:ond_smp_b2a
+
+.PHONY: sampler-lint sampler-elab sampler-synth sampler-smoke
+
+sampler-lint:
+	verilator --lint-only -Wall rtl/lint.vlt rtl/lint_sampler.vlt -F $(SAMPLER_LIST) --top-module $(SAMPLER_TOP)
+	slang -F $(SAMPLER_LIST) --top $(SAMPLER_TOP)
+
+# The elaboration check names the engine's top, so the sampler swaps its own in.
+sampler-elab:
+	$(subst --top ond_top,--top $(SAMPLER_TOP),$(ELAB)) -F $(SAMPLER_LIST)
+
+sampler-synth:
+	@mkdir -p $(SAMPLER_SYNTH_DIR)
+	$(SYNTH) $(SYNTH_SCRIPT) $(SAMPLER_TOP) $(SAMPLER_LIST) syn/ond_top.sdc \
+	  $(SAMPLER_SYNTH_DIR) $(ASAP7_PLATFORM) $(SAMPLER_UNITS) > $(SAMPLER_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(SAMPLER_SYNTH_DIR)/synth.log; exit 1; }
+	@$(SYNTH_SUMMARY) $(SAMPLER_SYNTH_DIR)/synth.log
+	@cat $(SAMPLER_SYNTH_DIR)/results.rpt
+
+# Smoke test of the whole top at the default sizes and at n = 8
+SAMPLER_SMOKE_DIR := $(BUILD_DIR)/sampler/smoke
+
+sampler-smoke:
+	@mkdir -p $(SAMPLER_SMOKE_DIR)
+	@for bench in tb_smp_smoke tb_smp_smoke_tiny; do \
+	  echo "run $$bench"; \
+	  $(SIM) -F dv/sampler/smoke/$$bench.f $(SIM_TOP) $$bench $(SIM_SEED) $(SEED) \
+	    > $(SAMPLER_SMOKE_DIR)/$$bench.log 2>&1 || { tail -20 $(SAMPLER_SMOKE_DIR)/$$bench.log; exit 1; }; \
+	  grep "beats checked" $(SAMPLER_SMOKE_DIR)/$$bench.log || exit 1; \
+	done
+
+# SAMPLER TESTS
+SMP_DIR      := $(BUILD_DIR)/sampler
+SMP_TEST_DIR := $(SMP_DIR)/test
+SMP_TB       := dv/sampler/tb/tb_smp.f
+SMP_TESTS    := model_selftest registers vectors back_to_back target_s1 short_packet \
+                long_packet abort_in_flight abort_edges enable_clear_in_flight config_errors \
+                config_refused modulus_change eta_change entropy_stall reset_traffic \
+                share_stats random_traffic
+# unit:testbench top
+SMP_UNIT_TESTS := adder_b2a:tb_smp_adder_b2a
+
+# Random start: every sampler test once more from random register contents of
+# the whole block (name:seed), the unit test from random contents of the converter
+SMP_RANDOM_START := flint:27182
+SMP_START_UNIT   := ond_smp_b2a
+
+smp_start_name = $(word 1,$(subst :, ,$(SMP_RANDOM_START)))
+smp_start_seed = $(word 2,$(subst :, ,$(SMP_RANDOM_START)))
+
+define smp_test_rule
+$(SMP_TEST_DIR)/top_$(1).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler $(1)"
+	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) +seed=$(SEED) +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
+$(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler $(1) (random start $(smp_start_name))"
+	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) +seed=$(SEED) \
+	  $(SIM_RANDOM)$(smp_start_seed) $(SIM_RANDOM_SCOPE) ond_smp_top +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
+SMP_LOGS += $(SMP_TEST_DIR)/top_$(1).log $(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log
+endef
+
+define smp_unit_rule
+$(SMP_TEST_DIR)/unit_$(2).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler unit $(1)"
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) +seed=$(SEED) > $$@ 2>&1; echo $$$$? > $$@.rc
+$(SMP_TEST_DIR)/unit_$(2).$(smp_start_name).log: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo "run sampler unit $(1) (random start $(smp_start_name))"
+	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) +seed=$(SEED) \
+	  $(SIM_RANDOM)$(smp_start_seed) $(SIM_RANDOM_SCOPE) $(SMP_START_UNIT) > $$@ 2>&1; echo $$$$? > $$@.rc
+SMP_LOGS += $(SMP_TEST_DIR)/unit_$(2).log $(SMP_TEST_DIR)/unit_$(2).$(smp_start_name).log
+endef
+
+$(foreach test,$(SMP_TESTS),$(eval $(call smp_test_rule,$(test))))
+$(foreach pair,$(SMP_UNIT_TESTS),\
+  $(eval $(call smp_unit_rule,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))
+
+.PHONY: sampler-test sampler-vectors sampler-coverage
+sampler-test: $(SMP_LOGS) sampler-vectors
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(SMP_LOGS)
+
+# The committed sampler vectors must match what their generator writes
+sampler-vectors:
+	@mkdir -p $(SMP_DIR)/vectors
+	$(PYTHON) dv/scripts/gen_smp_vectors.py --out $(SMP_DIR)/vectors
+	diff -r -q $(SMP_DIR)/vectors dv/tests/cases/sampler
+
+# Line, branch and cover-point coverage of the sampler's tests, built with Verilator
+SMP_COVERAGE_DIR   := $(SMP_DIR)/coverage
+SMP_COVERAGE_MODEL := $(SMP_COVERAGE_DIR)/obj/tb_top
+SMP_COVERAGE_TESTS ?= $(filter-out model_selftest,$(SMP_TESTS))
+
+$(SMP_COVERAGE_MODEL):
+	@mkdir -p $(SMP_COVERAGE_DIR)/runs
+	@echo "build sampler coverage model"
+	@verilator $(COVERAGE_FLAGS) -F $(SMP_TB) dv/scripts/coverage_main.cpp \
+	  --top-module tb_smp --prefix Vtb_top -Mdir $(SMP_COVERAGE_DIR)/obj -o tb_top \
+	  > $(SMP_COVERAGE_DIR)/build.log 2>&1 \
+	  || { tail -20 $(SMP_COVERAGE_DIR)/build.log; exit 1; }
+
+define smp_coverage_rule
+$(SMP_COVERAGE_DIR)/runs/$(1).dat: $(SMP_COVERAGE_MODEL)
+	@echo "run sampler coverage $(1)"
+	@$(SMP_COVERAGE_MODEL) +test=$(1) +seed=$(SEED) \
+	  +verilator+coverage+file+$$@ > $(SMP_COVERAGE_DIR)/runs/$(1).log 2>&1; \
+	  echo "$$$$?" > $(SMP_COVERAGE_DIR)/runs/$(1).log.rc
+	@test -s $$@ || { echo "no coverage from sampler $(1)"; exit 1; }
+SMP_COVERAGE_RUNS += $(SMP_COVERAGE_DIR)/runs/$(1).dat
+endef
+
+$(foreach test,$(SMP_COVERAGE_TESTS),$(eval $(call smp_coverage_rule,$(test))))
+
+# A failing run still counts, but fails the target
+sampler-coverage:
+	@rm -rf $(SMP_COVERAGE_DIR)
+	@$(MAKE) --no-print-directory $(SMP_COVERAGE_RUNS)
+	@status=0; for rc in $(SMP_COVERAGE_DIR)/runs/*.rc; do \
+	  test "$$(cat $$rc)" = 0 || { echo "failed: $${rc%.log.rc}"; status=1; }; \
+	done; \
+	verilator_coverage --write $(SMP_COVERAGE_DIR)/merged.dat $(SMP_COVERAGE_DIR)/runs/*.dat && \
+	verilator_coverage --write-info $(SMP_COVERAGE_DIR)/merged.info $(SMP_COVERAGE_DIR)/merged.dat && \
+	$(PYTHON) dv/sampler/tb/coverage_report.py --minimum $(COVERAGE_MIN) \
+	  $(SMP_COVERAGE_DIR)/merged.info $(SMP_COVERAGE_DIR)/merged.dat || status=1; \
+	exit $$status

@@ -67,15 +67,18 @@ port                       dir    description
 =========================  =====  ================================================
 
 The AXI4-Lite port takes one write and one read at a time, and its address and
-data channels may arrive in any order. Every handshake on the stream and
-entropy ports follows the valid/ready rules of AXI4-Stream: a beat offered on
-``out_valid_o`` stays, unchanged, until it is taken.
+data channels may arrive in any order. Its ready outputs rise in the second
+cycle after reset ends, so an access offered in the first cycle waits one
+cycle. Every handshake on the stream and entropy ports follows the valid/ready
+rules of AXI4-Stream: a beat offered on ``out_valid_o`` stays, unchanged, until
+it is taken.
 
 Registers
 ---------
 
-All registers are 32 bits wide. Reads of unmapped offsets return 0 with OKAY,
-and writes to them are ignored. Partial writes update only the enabled bytes.
+All registers are 32 bits wide. Address bits 1:0 are ignored. Reads of
+unmapped offsets return 0 with OKAY, and writes to them are ignored. Partial
+writes update only the enabled bytes.
 
 =======  ============  ======  ==========  ====================================================
 offset   name          access  reset       fields
@@ -170,7 +173,8 @@ entropy port idle                                   the sampler waits
 When ENABLE is clear and the block is not busy, the mask generator's state
 and the FIFOs are cleared. A share register whose stage holds no valid
 coefficient loads zero, so no share or mask outlives its polynomial in the
-block.
+block. The unpacker, the bit adder, the converter and the output buffer each
+assert this rule for every one of their stages.
 
 Performance
 -----------
@@ -225,6 +229,116 @@ length of q. The candidate is accepted when x < m*q, with
 m = floor(2^(k+2) / q) in 4 to 7, and reduced by conditional subtraction of 4q,
 2q and q. Each lane takes two candidates a cycle.
 
+Pipeline
+--------
+
+Every register stage below holds one coefficient and its ``smp_ctrl_t``. All
+stages load on one enable (``advance``) and hold while it is low. A stage
+whose control word is not valid, or marks a zero beat, loads zero into its
+share registers.
+
+=====  ===================  ===============================================================
+stage  unit                 registers
+=====  ===================  ===============================================================
+1      unpacker             gearbox of each share (``buf_s0_q``, ``buf_s1_q``, up to 68 bits)
+2      unpacker             the coefficient's a and b bits (``group_s0_q``, ``group_s1_q``)
+3      masked adder         five gadgets: the carries of the two full adders and the
+                            product of their sums, bit 0 of y
+4      masked adder         gadget c_a c_b, the refreshed g, c_a ^ c_b
+5      masked adder         gadget g (c_a ^ c_b), bit 1 of y, the weight-4 partial
+6      converter            y of each share, the three masks r (``mask_q``)
+7      converter            z in share 1 (``z_s1_q``), b0 and r delayed
+8      converter            A0 and A1 of each bit (``arith_s0_q``, ``arith_s1_q``)
+9      converter            A0_0 - 3 and A1_0, twice A_1, twice A_2
+10     converter            A_0 + 2 A_1, four A_2
+11     converter            c0 and c1 (``sum_s0_q``, ``sum_s1_q``)
+12     top                  two-entry output buffer per share (``out_s0_q``, ``out_s1_q``)
+=====  ===================  ===============================================================
+
+A coefficient leaves on ``out_valid_o`` 12 cycles after the cycle in which its
+packet's first beat is taken, with the output ready. The unpacker gives one
+coefficient a cycle. It takes the next beat of a packet in the same cycle in
+which it gives the coefficient that leaves fewer than 2*eta bits behind, and
+the first beat of the next packet in the cycle in which it gives the last
+coefficient of the current one, so polynomials follow each other without a gap.
+
+The pipeline waits in two cases:
+
+* The output buffer holds two beats. This is judged from the buffer's own
+  registers, so ``out_ready_i`` never reaches the enable in the same cycle.
+  With ``out_ready_i`` high in every cycle the buffer holds at most one beat
+  and the pipeline never waits on it.
+* Stage 2 holds a coefficient and the eight fresh bits are not there, or
+  stage 5 holds a coefficient and not all three masks are there. Zero beats
+  take no randomness.
+
+Within a packet, ``in_ready_o`` is high only when fewer than 2*eta bits will
+be left in the gearbox at the end of the cycle. The unpacker never takes a
+first beat while ENABLE or READY is clear, while input beats are being
+dropped, or while the polynomial tag it would use still belongs to an open
+polynomial. A polynomial is open from its first beat until its beat with
+``out_last_o`` is taken. Tags alternate, so at most two polynomials are open.
+At n of 256 and more a tag is always free by the time it is needed.
+
+Randomness control
+------------------
+
+The top holds its own copy of the configuration, taken when ENABLE is
+accepted, because a polynomial may still run after ENABLE is cleared.
+
+* The uniform source is flushed in the cycle ENABLE is accepted and the
+  next, in which the held configuration changes, and held flushed while
+  ENABLE is clear and the block is idle.
+* The mask generator is held cleared while ENABLE is clear and the block is
+  idle. It is reseeded one cycle after ENABLE is accepted and again when the
+  first beat of every packet is taken.
+* ``STATUS.READY`` is set once the uniform source reports its FIFOs filled
+  after the last start, and cleared with ENABLE.
+
+ABORT sequence
+--------------
+
+In the cycle of the ABORT pulse:
+
+* Stages 2 to 11 are emptied and zeroed, and the unpacker clears its gearbox
+  and counters. If the current input packet has not ended, the unpacker
+  switches to dropping beats up to and including ``in_last_i``.
+* The output buffer keeps its head entry if it holds one and it is not taken
+  in that cycle, since that beat is already offered. The second entry is
+  dropped and zeroed.
+* The top counts the open polynomials, less the one whose beat n is the kept
+  head entry, and queues one closing beat for each, oldest first. A closing
+  beat has zero shares, ``out_last_o`` and ``out_error_o`` (error ABORT).
+
+The closing beats enter the output buffer as it has room. No packet can start
+while they are queued, because ENABLE is clear and the block is busy. A second
+ABORT before they are all taken recounts the open polynomials and queues
+their closing beats again, so none is lost or doubled.
+
+Small ring dimensions
+---------------------
+
+The top has one parameter, ``MinLogDim`` (default 8). The ring dimension is
+n = 2^(MinLogDim + LOG2N - 8), so the registers and their check are unchanged.
+It lets a formal proof run the whole top at n of 4 or 8 (``MinLogDim`` 2 or 3
+at LOG2N 8) without changing the default build. In general a packet has
+ceil(2*eta*n/64) beats, which is one beat at these sizes, and the unused bits
+of its last beat are dropped.
+
+Synthesis
+---------
+
+``make sampler-synth`` synthesizes the block at 400 MHz with the slow-corner
+cells, each unit kept as its own level. The last run gave 35,145 cells, 8,494
+registers and a worst setup slack of 191 ps (in the registers' multiples of
+q), by ideal clocks and wires before any repair. The slowest datapath paths
+are the converter's modular sums (411 ps). Synthesis gives the same result
+for the same source, but small source changes that keep the logic move the
+converter's slack by up to 240 ps. Every add of the converter that depends on
+the shares is an instance of the common prefix adder (``ond_prefix_add``), and
+q and -q are held in a few register copies so that no copy drives more than
+one stage and share. Layout has not been run for the sampler.
+
 Masking rules
 -------------
 
@@ -262,6 +376,14 @@ port                  dir    description
 ``irq_o``             out    interrupt
 ====================  =====  ==========================================================
 
+A write to CTRL that sets ENABLE is checked over four cycles (range and k,
+then 5q, 6q and 7q, then their compare with 2^(k+2), then the update), and its
+write response follows the check. m is the largest of 5, 6 and 7 whose
+multiple of q does not exceed 2^(k+2), else 4. ``start_o`` and ``enable_o``
+rise in the same cycle. A CTRL write whose byte 0 is not enabled has no
+effect. ``ERROR_COUNT`` and ``LAST_ERROR`` take an event only when
+``event_i.poly_done`` is set.
+
 ``ond_smp_prng``
 
 ====================  =====  ==========================================================
@@ -274,6 +396,23 @@ port                  dir    description
 ``stream_ready_i``    in     keystream bits taken
 ``stream_o[255:0]``   out    keystream bits of the four instances
 ====================  =====  ==========================================================
+
+Entropy words are taken whenever fewer than five are held and ``clear_i`` is
+low. Word w fills bits 32w+31 to 32w of a 160-bit seed. Bits 79:0 are the key
+and bits 159:80 the IV. Key bit j is loaded into Trivium state bit s(j+1) and
+IV bit j into s(j+94), and instance i takes the IV XOR i. Bit 64i+j of
+``stream_o`` is keystream bit j of instance i in that cycle. With this
+mapping, instance 0 gives the published eSTREAM Trivium vectors when the seed
+is built from their key and IV strings, as ``dv/scripts/smp_trivium.py`` does.
+
+* ``reseed_i`` ends the current stream at once. The seed is loaded as soon
+  as all five words are held, possibly in the same cycle, and the held words
+  are then zeroed so that the next seed can be taken.
+* The 1,152 warm-up steps take the 18 cycles after the load. With the seed
+  already held, the keystream pauses for exactly 18 cycles at a reseed.
+* A reseed during the warm-up restarts it with the next seed.
+* The state advances only while ``stream_valid_o`` and ``stream_ready_i``
+  are both high, so no keystream bit is offered twice.
 
 ``ond_smp_uniform``
 
@@ -291,6 +430,32 @@ port                    dir    description
 ``fresh_o[7:0]``        out    fresh bits
 ``filled_o``            out    every FIFO is at its start level
 ======================  =====  ========================================================
+
+The uniform source takes the keystream in every cycle it is valid. Candidate
+slot c (0 to 5) is ``stream_i[33c+32:33c]`` masked to k+2 bits, and lane j
+uses slots 2j and 2j+1. Bits 205:198 and 213:206 are two bytes of fresh bits.
+The remaining 42 bits are not used.
+
+* After the mask stage, three steps subtract 4q, 2q and q where the result
+  is not negative. The first also compares the candidate with m*q. Every
+  subtraction is split over two stages, so an accepted candidate reaches its
+  FIFO seven cycles after the keystream word is taken.
+* Each slot and each fresh byte has its own 16-entry FIFO (``ond_fifo`` with
+  ``ClearStorage`` set). A lane pops its two FIFOs in turn, and takes the
+  other one while its turn's FIFO is empty. An accepted candidate whose FIFO
+  is full is dropped.
+* ``filled_o`` is high while all eight FIFOs are full.
+* ``flush_i`` empties every FIFO and the pipeline in one cycle, and zeroes
+  every FIFO entry and pipeline register, so no mask is left once the block
+  is idle with ENABLE clear. Candidates are taken from the fifth cycle after
+  a flush on, once the multiples of q follow ``cfg_i``.
+
+A reseed stops the keystream for 18 cycles. Every lane then holds up to 32
+values against a demand of one a cycle, and the supply of two candidates a
+cycle, of which at least 80 % are accepted, refills them within the
+polynomial. The uniform source's unit test (``make sampler-unit``) finds no
+missing value at full demand with a reseed every 256 cycles, for q of 17,
+27, 97, 3,329, 8,380,417, 2^30 + 1, 1,717,986,919 and 2^31 - 1.
 
 ``ond_smp_unpack``
 
@@ -315,11 +480,12 @@ port                    dir    description
 port                    dir    description
 ======================  =====  ========================================================
 ``advance_i``           in     pipeline enable
+``flush_i``             in     ABORT: every stage is emptied and zeroed
 ``ctrl_i``, ``ctrl_o``  --     control in and out
 ``group0_i``            in     share 0 of a and b
 ``group1_i``            in     share 1 of a and b
-``fresh_i[7:0]``        in     fresh bits, taken when ``ctrl_i`` is valid and the
-                               pipeline advances
+``fresh_i[7:0]``        in     fresh bits, taken when ``ctrl_i`` is valid, is not a
+                               zero beat, and the pipeline advances
 ``y0_o[2:0]``           out    y, share 0
 ``y1_o[2:0]``           out    y, share 1
 ======================  =====  ========================================================
@@ -330,12 +496,324 @@ port                    dir    description
 port                    dir    description
 ======================  =====  ========================================================
 ``advance_i``           in     pipeline enable
+``flush_i``             in     ABORT: every stage is emptied and zeroed
 ``cfg_i``               in     ``smp_cfg_t`` (q)
 ``ctrl_i``, ``ctrl_o``  --     control in and out
 ``y0_i[2:0]``           in     y, share 0
 ``y1_i[2:0]``           in     y, share 1
 ``r_i[2:0]``            in     one value uniform mod q per lane, taken when ``ctrl_i``
-                               is valid and the pipeline advances
+                               is valid, is not a zero beat, and the pipeline advances
 ``c0_o``                out    ``coef_t``, share 0
 ``c1_o``                out    ``coef_t``, share 1
 ======================  =====  ========================================================
+
+Leakage
+-------
+
+Target S2 is checked by a fixed-versus-random Welch t-test in simulation.
+Verilator builds the RTL with every variable public, and a C++ harness
+(``dv/sampler/leak/leak_main.cpp``) reads every register named ``*_q`` in
+every cycle. Both input shares are random, and the entropy port offers a new
+random word in every cycle, so the mask generator is reseeded with fresh
+entropy for every polynomial. The fixed class is one input stream, drawn once
+per run, and the random class takes a new stream for every polynomial. The
+class of each polynomial is drawn at random, and polynomials run back to back.
+Every output beat is checked against the centered binomial distribution of
+its stream, and a mismatch fails the run.
+
+A trace is one polynomial, seen over a window of cycles that starts when its
+first input beat is taken. The first coefficient leaves 12 cycles after that
+beat, so a window of W cycles follows coefficients 0 to W - 13 through every
+stage of the pipeline. The tests are:
+
+* (a) the value of every register bit, and the Hamming distance of every
+  register from the cycle before, at every cycle of the window;
+* (b) one glitch-extended probe for every register cell of the datapath,
+  taken from the synthesized netlist: the register bits and data input bits in
+  the combinational fan-in of the cell's data input
+  (``dv/sampler/leak/probes.py``). Every pair of bits of a probe is tested
+  through its centred product, and a probe of at most eight varying bits is
+  also tested as a whole tuple, with one test per tuple value. A wider probe
+  is tested as a tuple of the lowest varying bit of each share or mask
+  register in it (names ending in ``_s0_q`` or ``_s1_q``, or holding
+  ``fresh`` or ``mask``), because two arithmetic shares mod an odd q and
+  their mask relate through their low bits, which no pair of bits shows.
+
+The register file, the mask generator and the uniform source get no probe of
+their own, because they hold public configuration or randomness that never
+meets the data. Their bits are still tested in (a) and as members of other
+probes. Bits that do not change in a calibration set of 128 polynomials
+(configuration, and share bits above the bit length of q) are left out of the
+pairs, and such a bit that changes later fails the run.
+
+A run makes millions of tests, so a leak-free design crosses 4.5 in a few
+points by chance (about 7 in a million tests). As in the usual test vector
+leakage assessment, we split the traces by polynomial number into two
+independent halves, and a point fails when abs(t) exceeds 4.5 in both halves with
+the same sign. The report gives the largest abs(t) over all traces and the
+largest that both halves reach.
+
+Formal
+------
+
+A bounded proof (``make sampler-formal``, SymbiYosys) checks that the output
+stream follows the input packets. The harness ``formal/sampler`` instantiates
+``ond_smp_top`` with ``MinLogDim`` 4, so n is 16 and a polynomial takes one
+beat at eta 2 and two at eta 3. The mask generator is replaced by a stand-in
+whose keystream valid is free in every cycle and whose keystream bits are
+zero, so randomness can run dry at any time but every mask is zero. With free
+keystream bits the solver did not get past the first output beat (step 52) in
+ten minutes, because it must then prove the modular sums for every mask. The
+masking itself is checked by the leakage test. The registers, the uniform
+source with its FIFOs, the datapath and the top are the RTL.
+
+The environment is free, with these limits:
+
+* writes go to CTRL and CONFIG only, with LOG2N 8, so q stays at its reset
+  value of 3,329 while ENABLE, ABORT and eta change at any time;
+* an input beat offered stays until it is taken, and every packet is exactly
+  one polynomial long;
+* ``out_ready_i`` is free.
+
+===============================  ==============================================================
+property                         statement
+===============================  ==============================================================
+AtMostNBeats                     no polynomial has more than n output beats
+LastOnBeatN                      beat n carries ``out_last_o``
+EarlyLastIsAbort                 a last beat before beat n has ``out_error_o`` and zero shares,
+                                 and ABORT was written while its polynomial was open
+OutputOfStartedPolynomial        every output beat belongs to a polynomial whose first input
+                                 beat was taken, and at most two are in flight
+TwoPolynomialsInFlight           at most two polynomials are open at any time
+CoefficientInPlace               for one coefficient index i, free but fixed for the run, beat
+                                 i of every polynomial without ``out_error_o`` has shares in
+                                 [0, q) whose sum is c[i] of that polynomial's own input bits
+SharesInRange                    both shares of every beat lie in [0, q)
+OfferedBeatHeld                  a beat offered stays, unchanged, until it is taken
+===============================  ==============================================================
+
+Because i is free, CoefficientInPlace covers every coefficient of every
+polynomial, so an input beat lost, used twice or taken for the wrong
+polynomial makes it fail.
+
+``make sampler-formal`` has three tasks. The task ``counts`` proves every
+property but CoefficientInPlace to a depth of 55 cycles, the task ``data``
+proves them all to a depth of 54, and the task ``cover`` shows when the
+interesting states are first reached:
+
+===============================================  =====
+state                                            cycle
+===============================================  =====
+closing beat of an aborted polynomial taken      43
+ABORT with two polynomials open                  57
+two polynomials ended at the output              61
+beat n of a polynomial taken without an error    67
+===============================================  =====
+
+All three tasks pass, in about four minutes each. Deeper runs were stopped
+because each further step took several minutes. The bounds therefore cover
+ABORT, the closing beats and the first coefficients of a polynomial, but not
+a polynomial that runs to its beat n, nor two polynomials in flight. Those cases are covered in simulation only, by
+the same properties bound into the top-level testbench through
+``formal/sampler/sampler_props.f``. There the checked index moves on by five
+with every polynomial. The same file list is part of the top-level
+testbench, so every test of ``make sampler-test`` also runs these properties
+as concurrent assertions.
+
+Results of ``make sampler-leak`` (eta 3, q = 3,329, n = 256, window of 40
+cycles, output always ready):
+
+======================  ==========  ===========  =================  ===========================
+test                    traces      tests        largest abs(t)     largest abs(t), both halves
+======================  ==========  ===========  =================  ===========================
+register bits           6,000       344,840      5.90               2.80
+Hamming distances       6,000       7,840        3.42               2.10
+probe bit pairs         6,000       5,792,960    5.06               3.10
+probe tuples            6,000       501,680      4.72               3.04
+======================  ==========  ===========  =================  ===========================
+
+``make sampler-leak-full`` runs 20,000 traces in each of three
+configurations, with a window of 64 cycles: eta 3 at q = 3,329, eta 2 at
+q = 17, and eta 3 at q = 2^31 - 1 with the output ready in 80% of the cycles,
+so that the pipeline stalls.
+
+=========================  ======================  ===========  ==============  ===============
+configuration              test                    tests        largest abs(t)  both halves
+=========================  ======================  ===========  ==============  ===============
+eta 3, q = 3,329           register bits           551,744      4.25            2.80
+\                          Hamming distances       12,544       3.82            2.67
+\                          probe bit pairs         9,268,736    5.36            3.57
+\                          probe tuples            802,688      4.45            2.91
+eta 2, q = 17              register bits           551,744      4.56            2.87
+\                          Hamming distances       12,544       3.81            2.22
+\                          probe bit pairs         5,315,072    4.52            3.04
+\                          probe tuples            497,536      4.96            3.14
+eta 3, q = 2^31 - 1,       register bits           551,744      4.66            2.76
+output ready 80%           Hamming distances       12,544       4.51            2.77
+\                          probe bit pairs         21,483,200   5.00            3.32
+\                          probe tuples            1,638,272    5.08            3.06
+=========================  ======================  ===========  ==============  ===============
+
+No point of any run crosses 4.5 in both halves, and every output beat of
+every run matched the reference. With stalls the first coefficient leaves 12
+to 27 cycles after the first beat, so that window follows coefficients 0 to
+36 whole. Later coefficients of a polynomial are not followed through their
+whole passage, and no run used n above 256.
+
+Masking bugs are planted in copies of the RTL by the mutant script (rows M35
+to M40 of ``dv/mutants/table.tsv``) and run through ``make sampler-leak``:
+
+====  ==================================================  ===============================================
+row   bug                                                 largest abs(t) of the short run (both halves)
+====  ==================================================  ===============================================
+M35   two gadgets share one fresh bit                     caught: bits 27.5 (19.4), distances 36.0 (25.1),
+                                                          pairs 12.5 (8.6), tuples 13.3 (9.1)
+M36   two generator instances take one IV                 not caught: 3.3 at most
+M37   a gadget without its share-0 cross-domain register  caught by (b) only: pairs 57.6 (40.1), tuples
+                                                          11.0 (7.8)
+M38   z not registered before it meets b0                 caught by (b) only: pairs 77.3 (54.0), tuples
+                                                          25.5 (17.5)
+M39   the refresh before the third-level gadget removed   not caught: 3.1 at most
+M40   z written into the share-1 register of a lane       caught by the low-bit tuples only: 17.7 (12.3)
+====  ==================================================  ===============================================
+
+M40 also breaks the output values, which the run reports as mismatches. M37
+and M38 show the point of part (b): the register values stay masked, and
+only a probe on the cone of the next register sees both shares.
+
+M36 does leak at first order. Lane 1's candidates become lane 0's shifted by
+two bits, so where both lanes pop entries of one keystream step, the probe on
+``partial_s0_q`` holds both lanes' share-0 values under related masks. The
+relation passes through the reduction mod q and a random sign per lane, so
+the short run misses it. The eta 2, q = 17 configuration of
+``make sampler-leak-full``, run on the mutant, catches it in the bit pairs of
+``low_s0_q`` and ``twice_s0_q`` (abs(t) 26.0 in both halves, 63 points over
+4.5). M39 does not leak at first
+order. The sum gadget's output already carries its own fresh bit, which no
+probe holding a share of that output sees in any other member, so the refresh
+only matters for composition at higher order. Both stand in the known-issues
+list of the mutants with these reasons.
+
+Verification
+------------
+
+We verify the sampler from this specification alone, with a class-based
+testbench (``tb_smp``) of the whole block, a unit testbench of the masked
+adder and converter, and vector files. ``make sampler-test`` runs every test
+once from reset and once more from random register contents (start seed
+``flint``), of ``ond_smp_top`` for the block's tests and of ``ond_smp_b2a``
+for the unit test, with assertions on. ``SEED`` sets the testbench's own
+random choices as well as the simulator's.
+``make sampler-vectors`` rewrites the vector files and compares them with the
+committed ones.
+
+The testbench has these parts:
+
+* A stream source that splits every beat into two Boolean shares with a fresh
+  64-bit mask, with random gaps between beats.
+* An output sink with random stalls and longer held periods.
+* The engine's entropy model, with random gaps and full stalls.
+* An AXI4-Lite driver that sends address and data in a random order.
+* A reference model that computes every coefficient from the unmasked beats,
+  and the registers, counters, ``LAST_ERROR`` and interrupt from the
+  outcome table.
+* A scoreboard that takes every handshake in order. For each output beat it
+  checks that both shares lie in [0, q), that their sum mod q is the model's
+  coefficient, and the last, error and zero-share flags.
+
+The scoreboard reads the outcome table as follows where it leaves timing open:
+
+* ABORT and a cleared ENABLE take effect by the write response. After it no
+  first beat is taken, and at most one ordinary beat (the one offered) leaves
+  before the closing beats.
+* For a long packet, beat n carries coefficient n - 1 with ``out_error_o``.
+* ``LAST_ERROR`` is not checked after an ABORT that found nothing started.
+* A write to a read-only register may answer either way, but changes nothing.
+
+Tests
+~~~~~
+
+=========================  ==============================================================
+test                       covers
+=========================  ==============================================================
+model_selftest             the model's CBD against every vector file
+registers                  reset values, unmapped offsets, partial writes, read-only
+                           registers, W1C, interrupt enable and ``irq_o``
+vectors                    every vector file, recombined, under stalls on all ports
+back_to_back               back-to-back polynomials with output held in bursts (M1)
+target_s1                  target S1 for every n, eta and q of 17, 3,329 and 2^31 - 1
+short_packet               SHORT at several lengths, followed at once by a packet
+long_packet                LONG by one beat and more, with the tail dropped
+abort_in_flight            ABORT with two polynomials in flight and the output held,
+                           in mid-input, while draining, while idle, and with ENABLE
+                           in the same write, with and without stalls (M1)
+abort_edges                ABORT with the last beat of a polynomial offered, a second
+                           ABORT while closing beats wait, ABORT and ENABLE cleared
+                           during seeding, and ABORT while a long packet's tail is
+                           dropped
+enable_clear_in_flight     ENABLE cleared with two polynomials in flight and the output
+                           held; the next packet waits and runs under a new eta and n
+config_errors              ENABLE with each field out of range while a packet waits
+config_refused             CONFIG, MODULUS and ENABLE refused while enabled or busy (M3)
+modulus_change             q from 17 to 3,329 and back, with a share check (M3)
+eta_change                 eta and n changed between polynomials
+entropy_stall              no READY and no first beat before seeding, and full entropy
+                           stalls in mid-stream
+reset_traffic              reset in mid-polynomial, some with a write response owed,
+                           then a register read and an offered packet in the first
+                           cycle after it; with no entropy given, ``in_ready_o`` stays
+                           low while ENABLE is clear and for 200 cycles after it is
+                           accepted, and READY stays clear
+share_stats                uniform shares for one fixed stream
+random_traffic             random configurations, lengths, stalls, aborts and clears
+unit adder_b2a             ``ond_smp_popcount`` and ``ond_smp_b2a`` together: every a,
+                           b and share split at 3 bits, random fresh bits and r, stalls,
+                           flushes and zero beats, for q of 17, 19, 3,329, 8,380,417,
+                           2^30 + 1, 2^31 - 1 and four random q; empty stages hold
+                           zero shares
+=========================  ==============================================================
+
+S1 is measured by ``target_s1`` with input valid, output ready and entropy
+valid in every cycle. For each of the 18 settings it runs four polynomials and
+takes the largest number of cycles between two first input beats. The test
+prints each figure and fails above n + 32.
+
+``share_stats`` sends one fixed stream (seed ``granite``, n = 1,024, eta 2)
+eight times at q = 17 and again at q = 97. It forms the chi-square statistic
+of share 0, of share 1, and of share 0 over the coefficients equal to 0. The
+test fails at or above the 0.001 critical value.
+
+=====  ==================  ===========================  ==============
+q      degrees of freedom  samples                      critical value
+=====  ==================  ===========================  ==============
+17     16                  8,192 (3,064 where c = 0)    39.252
+97     96                  8,192 (3,064 where c = 0)    144.567
+=====  ==================  ===========================  ==============
+
+``modulus_change`` makes eight changes from 17 to 3,329. If the three
+converter values of a coefficient were all below 17, its share 1 would lie
+within 112 of 0 mod q, which a uniform share does with probability 225/3329.
+The test fails if the first coefficient after a change does so in 4 or more of
+the 8 changes, or if 10 or more of the first four coefficients of the 8
+changes do.
+
+Cover points
+~~~~~~~~~~~~
+
+``make sampler-coverage`` builds the testbench with Verilator, runs every test
+but ``model_selftest``, and requires 90 % of the sampler RTL's lines and
+branches and every bin below.
+
+================  =================================================================
+covergroup        bins
+================  =================================================================
+smp_poly_cg       eta 2 and 3; q below 256, below 2^24, from 2^24; error none,
+                  CONFIG, SHORT, LONG and ABORT
+smp_abort_cg      ABORT while idle, in mid-input, while draining, with two
+                  polynomials in flight, and with a beat offered
+smp_stall_cg      polynomials that met no stall, an input gap, a held output and an
+                  entropy gap
+================  =================================================================
+
+The leakage targets (S2) and the glitch-extended probes are not covered by
+these tests.

@@ -6,6 +6,7 @@ assertion or the testbench's cycle watchdog. A build error or a wall-clock
 time-out is not a kill.
 """
 
+import argparse
 import concurrent.futures
 import csv
 import os
@@ -21,6 +22,13 @@ WORK = ROOT / "build" / "mutants"
 BUILD = "large"
 TIME_LIMIT = 600
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+
+# Tests that are make targets of their own, with the lines that tell a failed
+# check from a passed one; anything else is a build error
+TARGETS = {
+    "sampler-leak": (re.compile(r"^RESULT: leakage found", re.M), re.compile(r"^RESULT: no leakage found", re.M)),
+}
+LARGEST = re.compile(r"^(.*?): \d+ tests, largest \|t\| (\S+) .*?; largest in both halves (\S+)", re.M)
 
 
 def listed(name):
@@ -41,7 +49,7 @@ def run(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for item in ("rtl", "dv", "sw", "formal", "tools", "Makefile"):
+    for item in ("rtl", "dv", "sw", "formal", "syn", "tools", "Makefile"):
         source = ROOT / item
         if source.is_dir():
             shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
@@ -50,19 +58,34 @@ def run(row):
 
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    # A line that moved since the draw is found again by its text nearby
-    index = int(row["line"]) - 1
-    nearby = [i for i in range(max(0, index - 40), min(len(lines), index + 41))
-              if lines[i].strip() == row["old"]]
-    if not nearby:
-        return "line gone"
-    index = min(nearby, key=lambda i: abs(i - (int(row["line"]) - 1)))
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
+    # A line that moved since the draw is found again by its text nearby. A
+    # row that changes several lines lists them split by a literal \n, each
+    # found on its own.
+    olds = row["old"].split(" \\n ")
+    news = row["new"].split(" \\n ")
+    if len(olds) != len(news):
+        return "unreadable row"
+    for old, new in zip(olds, news):
+        index = int(row["line"]) - 1
+        nearby = [i for i in range(max(0, index - 40), min(len(lines), index + 41))
+                  if lines[i].strip() == old]
+        if not nearby:
+            return "line gone"
+        index = min(nearby, key=lambda i: abs(i - (int(row["line"]) - 1)))
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
 
-    kind, _, name = row["test"].partition("_")
-    log = f"build/test/{BUILD}/{kind}_{name}.log"
+    if row["test"] in TARGETS:
+        return run_target(copy, row["test"])
+
+    if row["test"].startswith("sampler_unit_"):
+        log = f"build/test/sampler/unit_{row['test'][len('sampler_unit_'):]}.log"
+    elif row["test"].startswith("sampler_top_"):
+        log = f"build/sampler/test/top_{row['test'][len('sampler_top_'):]}.log"
+    else:
+        kind, _, name = row["test"].partition("_")
+        log = f"build/test/{BUILD}/{kind}_{name}.log"
     try:
         subprocess.run(["make", "-C", str(copy), log], capture_output=True, timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
@@ -79,23 +102,44 @@ def run(row):
     return "build error"
 
 
+def run_target(copy, target):
+    try:
+        result = subprocess.run(["make", "-C", str(copy), target], capture_output=True, text=True,
+                                timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    text = result.stdout + result.stderr
+    failed, passed = TARGETS[target]
+    if failed.search(text):
+        figures = "; ".join(f"{part} |t| {whole}, both halves {both}" for part, whole, both in LARGEST.findall(text))
+        return "killed" + (f" ({figures})" if figures else "")
+    if result.returncode == 0 and (passed is None or passed.search(text)):
+        return "survived"
+    return "build error"
+
+
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--only", nargs="*", default=[], help="run only these ids or units")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
     enabled = listed("enabled.txt")
     waived = listed("waived.txt")
     known = listed("known.txt")
     with (HERE / "table.tsv").open() as handle:
         lines = [line for line in handle if not line.startswith("#")]
         rows = [row for row in csv.DictReader(lines, delimiter="\t") if row["unit"] in enabled]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only or row["unit"] in args.only]
     survivors = 0
-    workers = max(1, (os.cpu_count() or 2) // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run, rows))
     for row, verdict in zip(rows, verdicts):
         if verdict == "survived" and row["id"] in waived:
             verdict = "survived, waived: " + waived[row["id"]]
         elif verdict == "survived" and row["id"] in known:
             verdict = "survived, a listed known issue: " + known[row["id"]]
-        elif verdict in ("survived", "time-out", "build error", "line gone"):
+        elif not verdict.startswith("killed"):
             survivors += 1
         print(f"{row['id']} {row['unit']:10s} {row['test']:24s} {verdict}", flush=True)
     print(f"{len(rows) - survivors} passed, {survivors} failed")
