@@ -522,3 +522,46 @@ sampler-coverage:
 	$(PYTHON) dv/sampler/tb/coverage_report.py --minimum $(COVERAGE_MIN) \
 	  $(SMP_COVERAGE_DIR)/merged.info $(SMP_COVERAGE_DIR)/merged.dat || status=1; \
 	exit $$status
+
+# SAMPLER RTL
+SAMPLER_TOP       := ond_smp_top
+SAMPLER_LIST      := rtl/ond_sampler.f
+SAMPLER_SYNTH_DIR := $(BUILD_DIR)/sampler/synth
+
+# instance:module of every sampler unit kept as its own level
+SAMPLER_UNITS := u_regs:ond_smp_regs \
+                 u_prng:ond_smp_prng \
+                 u_uniform:ond_smp_uniform \
+                 u_unpack:ond_smp_unpack \
+                 u_popcount:ond_smp_popcount \
+                 u_b2a:ond_smp_b2a
+
+.PHONY: sampler-lint sampler-elab sampler-synth sampler-smoke
+
+sampler-lint:
+	verilator --lint-only -Wall rtl/lint.vlt rtl/lint_sampler.vlt -F $(SAMPLER_LIST) --top-module $(SAMPLER_TOP)
+	slang -F $(SAMPLER_LIST) --top $(SAMPLER_TOP)
+
+# The elaboration check names the engine's top, so the sampler swaps its own in.
+sampler-elab:
+	$(subst --top ond_top,--top $(SAMPLER_TOP),$(ELAB)) -F $(SAMPLER_LIST)
+
+sampler-synth:
+	@mkdir -p $(SAMPLER_SYNTH_DIR)
+	$(SYNTH) $(SYNTH_SCRIPT) $(SAMPLER_TOP) $(SAMPLER_LIST) syn/ond_top.sdc \
+	  $(SAMPLER_SYNTH_DIR) $(ASAP7_PLATFORM) $(SAMPLER_UNITS) > $(SAMPLER_SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(SAMPLER_SYNTH_DIR)/synth.log; exit 1; }
+	@$(SYNTH_SUMMARY) $(SAMPLER_SYNTH_DIR)/synth.log
+	@cat $(SAMPLER_SYNTH_DIR)/results.rpt
+
+# Smoke test of the whole top at the default sizes and at n = 8
+SAMPLER_SMOKE_DIR := $(BUILD_DIR)/sampler/smoke
+
+sampler-smoke:
+	@mkdir -p $(SAMPLER_SMOKE_DIR)
+	@for bench in tb_smp_smoke tb_smp_smoke_tiny; do \
+	  echo "run $$bench"; \
+	  $(SIM) -F dv/sampler/smoke/$$bench.f $(SIM_TOP) $$bench $(SIM_SEED) $(SEED) \
+	    > $(SAMPLER_SMOKE_DIR)/$$bench.log 2>&1 || { tail -20 $(SAMPLER_SMOKE_DIR)/$$bench.log; exit 1; }; \
+	  grep "beats checked" $(SAMPLER_SMOKE_DIR)/$$bench.log || exit 1; \
+	done
