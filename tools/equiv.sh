@@ -39,8 +39,10 @@ fi
 # JOB
 # Where the reference holds x (an index past the end of an array, say), any
 # value of the netlist is taken there, as the reference writer asks.
+# EQUIV_MATCH_X=1 keeps every x matched whatever the findings say.
 golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case) ' "$folder/in/findings.txt"; then
+if [[ ${EQUIV_MATCH_X:-0} != 1 ]] \
+  && grep -qE '^(x|undriven|full_case|parallel_case) ' "$folder/in/findings.txt"; then
   golden_x=dont_care
 fi
 

@@ -13,6 +13,10 @@ SYNTH        := gatesyn
 SYNTH_VERSION := gatesyn --version
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_SUMMARY := grep -h "^Note: \[FLOW-040\]"
+# Fails unless the results report gives a worst slack of zero or more
+SYNTH_MET    := awk '/^worst slack / {found = 1; slack = $$3} \
+                END {if (!found) {print "no worst slack in " FILENAME; exit 1} \
+                     print "worst slack " slack " ps"; exit slack < 0}'
 
 PNR_EXE      := $(shell command -v laypnr)
 EQUIV        := eqcheck
