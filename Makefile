@@ -597,3 +597,57 @@ sampler-smoke:
 	    > $(SAMPLER_SMOKE_DIR)/$$bench.log 2>&1 || { tail -20 $(SAMPLER_SMOKE_DIR)/$$bench.log; exit 1; }; \
 	  grep "beats checked" $(SAMPLER_SMOKE_DIR)/$$bench.log || exit 1; \
 	done
+
+# SAMPLER SIGN-OFF
+# Release checks of the sampler, outside continuous integration. The block is
+# laid out whole from the layout config and constraint file of the engine.
+# The netlist of the equivalence check and of the netlist test is synthesized
+# as make sampler-synth does, with its inner stages kept as hints.
+SAMPLER_NETLIST_DIR := $(BUILD_DIR)/sampler/netlist
+SAMPLER_GLS_TEST    ?= vectors
+
+.PHONY: sampler-signoff sampler-synth-met sampler-pnr sampler-equiv sampler-equiv-synth \
+        sampler-equiv-pnr sampler-gls
+
+# In order, because the layout equivalence reads the layout's netlist
+sampler-signoff:
+	$(MAKE) sampler-synth-met
+	$(MAKE) sampler-pnr
+	$(MAKE) sampler-equiv
+	$(MAKE) sampler-gls
+
+# No endpoint may fail in the synthesis timing report
+sampler-synth-met: sampler-synth
+	$(SYNTH_MET) $(SAMPLER_SYNTH_DIR)/results.rpt
+
+sampler-pnr:
+	$(MAKE) pnr PNR_BUILD=sampler PNR_UNIT=$(SAMPLER_TOP)
+
+SAMPLER_SOURCES := $(addprefix rtl/,$(filter %.sv,$(shell cat $(SAMPLER_LIST)))) \
+                   syn/ond_top.sdc $(SYNTH_SCRIPT)
+
+$(SAMPLER_NETLIST_DIR)/$(SAMPLER_TOP).v $(SAMPLER_NETLIST_DIR)/stages/hints.lec &: $(SAMPLER_SOURCES)
+	@mkdir -p $(SAMPLER_NETLIST_DIR)
+	$(EQUIV_SYNTH) $(SAMPLER_NETLIST_DIR)/stages $(SAMPLER_TOP) $(SAMPLER_LIST) syn/ond_top.sdc \
+	  $(SAMPLER_NETLIST_DIR) $(ASAP7_PLATFORM) $(SAMPLER_UNITS) > $(SAMPLER_NETLIST_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(SAMPLER_NETLIST_DIR)/synth.log; exit 1; }
+
+sampler-equiv: sampler-equiv-synth sampler-equiv-pnr
+
+sampler-equiv-synth: $(SAMPLER_NETLIST_DIR)/stages/hints.lec
+	$(EQUIV_JOB) $(SAMPLER_NETLIST_DIR)/equiv $(SAMPLER_TOP) $(SAMPLER_LIST) \
+	  $(SAMPLER_NETLIST_DIR)/$(SAMPLER_TOP).v $(SAMPLER_NETLIST_DIR)/stages $(ASAP7_PLATFORM) \
+	  $(EQUIV_BUDGET_S)
+
+# The routed netlist of make sampler-pnr
+sampler-equiv-pnr:
+	EQUIV_MATCH_X=1 $(MAKE) equiv-unit PNR_BUILD=sampler PNR_UNIT=$(SAMPLER_TOP)
+
+# One sampler test on the synthesized netlist from unknown values
+sampler-gls: $(SAMPLER_NETLIST_DIR)/$(SAMPLER_TOP).v
+	@echo "run sampler netlist $(SAMPLER_GLS_TEST)"
+	@$(SIM) -F dv/netlist/tb_sampler.f $< $(GLS_CELLS) $(GLS_OPTIONS) $(SIM_TOP) tb_smp \
+	  $(SIM_SEED) $(SEED) +seed=$(SEED) +test=$(SAMPLER_GLS_TEST) \
+	  > $(SAMPLER_NETLIST_DIR)/gls_$(SAMPLER_GLS_TEST).log 2>&1 \
+	  || { tail -20 $(SAMPLER_NETLIST_DIR)/gls_$(SAMPLER_GLS_TEST).log; exit 1; }
+	@grep -h "^RESULT: control\|passed," $(SAMPLER_NETLIST_DIR)/gls_$(SAMPLER_GLS_TEST).log
