@@ -322,16 +322,101 @@ It lets a formal proof run the whole top at n of 4 or 8 (``MinLogDim`` 2 or
 3 at LOG2N 8) without changing the default build. A packet then has ceil(2*eta*n/64) beats, which is one beat at these
 sizes, and the unused bits of its last beat are dropped.
 
-Synthesis
----------
+Synthesis and layout
+--------------------
 
-``make sampler-synth`` synthesizes the block at 400 MHz with the slow-corner
-cells, each unit kept as its own level. The last run gave 35,252 cells, 8,496
-registers and a worst setup slack of 250 ps, by ideal clocks and wires before
-any repair. The slowest datapath paths are the converter's modular sums
-(258 ps). The adders use parallel-prefix carries, and q and -q are held in a
-few register copies so that no copy drives more than one stage and share.
-Layout has not been run for the sampler.
+We synthesize the block at 400 MHz with the ASAP7 slow-corner RVT cells and
+the engine's synthesis constraints, each unit kept as its own level. The
+adders use parallel-prefix carries, and q and -q are held in a few register
+copies so that no copy drives more than one stage and share. For layout the
+block is synthesized flat and placed and routed whole with the stock OpenROAD
+flow, from the engine's layout config and constraint file (separate minimum
+and maximum delays on every port, slow corner WC and fast corner BC). The
+block has no memory macro. ``make sampler-signoff`` runs every step below in
+order.
+
+Synthesis, measured by ``make sampler-synth`` (``make sampler-synth-met``
+fails on a negative worst slack). The slack is from the synthesis timing
+report with an ideal clock. A unit's worst path is the worst path that ends
+in it.
+
+=================  ======  =========  =========  ==========  ==============================================
+unit               cells   registers  area µm²   slack (ps)  worst path
+=================  ======  =========  =========  ==========  ==============================================
+``u_regs``          1,420        333      237.4      +234.6  ``modulus_q`` to ``times7_q`` (7q)
+``u_prng``          6,781      1,323    1,112.5      +271.4  ``u_regs/start_q`` to ``seed_q``
+``u_uniform``      17,923      5,263    2,924.3      +454.3  ``q4_q`` to ``result_q``
+``u_unpack``          899        185      146.5      +701.0  ``u_regs/start_q`` to ``buf_s0_q``
+``u_popcount``        259         64       43.1    +1,328.4  ``u_regs/start_q`` to a gadget's ``cross_s1_q``
+``u_b2a``           7,342      1,137    1,066.3      +449.5  ``negative_copy_q`` to ``twice_s0_q``
+top level             639        189      111.3
+whole block        35,263      8,494    5,641.4      +234.6  as ``u_regs``
+=================  ======  =========  =========  ==========  ==============================================
+
+No endpoint lies within 150 ps of the clock. The three worst endpoints are
+bits 33, 31 and 32 of ``times7_q`` in the register unit (+234.6, +254.5 and
++275.3 ps), then the 32 low bits of the mask generator's ``seed_q``
+(+271.4 ps). Synthesis's own estimate after placement, clock tree and
+buffering meets the clock with 206 ps to spare.
+
+Layout, measured by ``make sampler-pnr``. Cells exclude fill and tap cells,
+and the asynchronous group (recovery and removal at the reset pins) is
+included in the slacks below.
+
+=======================================  ============================
+figure                                   value
+=======================================  ============================
+cells                                    39,748
+cell area                                6,018.5 µm²
+core area, utilization                   12,404.4 µm², 49 %
+setup slack WC, BC                       +559.0 ps, +1,325.3 ps
+hold slack WC, BC                        +34.6 ps, +4.4 ps
+recovery slack WC, BC                    +1,312.0 ps, +1,668.7 ps
+removal slack WC, BC                     +123.5 ps, +49.3 ps
+clock skew (setup, WC)                   74.7 ps
+nets routed                              40,945 of 40,945
+router DRC violations                    0
+slew and capacitance violations          0
+=======================================  ============================
+
+The worst setup path after layout is still ``modulus_q`` to ``times7_q``, and
+the worst hold path runs from the uniform source's ``result_q`` to
+``low_value_q`` at BC.
+
+Equivalence, measured by ``make sampler-equiv`` against the RTL of
+``rtl/ond_sampler.f``:
+
+==========================  =========================  =========================  ========
+netlist                     make target                result                     unknowns
+==========================  =========================  =========================  ========
+synthesized, units kept     ``sampler-equiv-synth``    proved equivalent, 51 s    matched
+routed, flat                ``sampler-equiv-pnr``      proved equivalent, 28 s    matched
+==========================  =========================  =========================  ========
+
+The reference holds one unknown value, the default of a two-way select on the
+closing-beat count and tag in ``ond_smp_top``, which no state reaches. Both
+proofs match it like any other value rather than taking it as don't care. The
+routed proof holds ``rst_ni`` low in the first cycle. The synthesized proof
+pairs registers freely from any start state.
+
+Netlist test, measured by ``make sampler-gls``. The testbench runs the
+synthesized netlist with the ASAP7 cell models, without timing, from unknown
+values in every register. Every valid, ready and interrupt output must be
+known from the second clock edge in reset onward and at the release.
+
+=================  ===========  =================  ========================  ======
+test               polynomials  output beats       checks                    result
+=================  ===========  =================  ========================  ======
+``vectors``        26           12,800             64,796 passed, 0 failed   pass
+``back_to_back``   30           16,640             66,816 passed, 0 failed   pass
+=================  ===========  =================  ========================  ======
+
+``vectors`` is the default test, and ``back_to_back`` runs with
+``SAMPLER_GLS_TEST=back_to_back``.
+
+Not run: timing simulation with extracted delays, a DRC deck beyond the
+router's own check, LVS, and any check that the netlist keeps the two shares
+apart in separate cells (the masking rules below are stated for the RTL).
 
 Masking rules
 -------------

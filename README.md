@@ -71,6 +71,8 @@ make equiv       # each synthesized build proved equal to its RTL (release check
 make equiv-pnr   # each routed unit proved equal to its RTL (release check)
 make gls flips   # a multiply on each synthesized netlist from unknown values,
                  # and one flip of each kind of check copy in it (release checks)
+make sampler-signoff  # the masked sampler's synthesis, layout, equivalence and
+                      # netlist test (release checks)
 ```
 
 `.ci/run` installs what the checks use and runs `make ci`. The tools behind
