@@ -2,8 +2,8 @@
 bind tb_smp ond_nl_controls #(
     .Width(9)
 ) u_netlist_controls (
-    .clk_i     (clk),
-    .rst_ni    (tb_if.rst_n),
+    .clk_i(clk),
+    .rst_ni(tb_if.rst_n),
     .controls_i({
       tb_if.s_axil_awready,
       tb_if.s_axil_wready,
