@@ -615,6 +615,7 @@ sampler-signoff:
 	$(MAKE) sampler-pnr
 	$(MAKE) sampler-equiv
 	$(MAKE) sampler-gls
+	$(MAKE) sampler-gls-pnr
 
 # No endpoint may fail in the synthesis timing report
 sampler-synth-met: sampler-synth
@@ -651,3 +652,17 @@ sampler-gls: $(SAMPLER_NETLIST_DIR)/$(SAMPLER_TOP).v
 	  > $(SAMPLER_NETLIST_DIR)/gls_$(SAMPLER_GLS_TEST).log 2>&1 \
 	  || { tail -20 $(SAMPLER_NETLIST_DIR)/gls_$(SAMPLER_GLS_TEST).log; exit 1; }
 	@grep -h "^RESULT: control\|passed," $(SAMPLER_NETLIST_DIR)/gls_$(SAMPLER_GLS_TEST).log
+
+# The same test on the routed netlist of make sampler-pnr
+SAMPLER_ROUTED := $(PNR_ROOT)/sampler/$(SAMPLER_TOP)/results/asap7/ondangwa/sampler/6_final.v
+
+.PHONY: sampler-gls-pnr
+sampler-gls-pnr:
+	@test -f $(SAMPLER_ROUTED) || { echo "missing routed netlist $(SAMPLER_ROUTED)"; exit 1; }
+	@echo "run sampler routed netlist $(SAMPLER_GLS_TEST)"
+	@mkdir -p $(SAMPLER_NETLIST_DIR)
+	@$(SIM) -F dv/netlist/tb_sampler.f $(SAMPLER_ROUTED) $(GLS_CELLS) $(GLS_OPTIONS) $(SIM_TOP) tb_smp \
+	  $(SIM_SEED) $(SEED) +seed=$(SEED) +test=$(SAMPLER_GLS_TEST) \
+	  > $(SAMPLER_NETLIST_DIR)/gls_routed_$(SAMPLER_GLS_TEST).log 2>&1 \
+	  || { tail -20 $(SAMPLER_NETLIST_DIR)/gls_routed_$(SAMPLER_GLS_TEST).log; exit 1; }
+	@grep -h "^RESULT: control\|passed," $(SAMPLER_NETLIST_DIR)/gls_routed_$(SAMPLER_GLS_TEST).log
