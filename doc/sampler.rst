@@ -339,10 +339,88 @@ order.
 
 Synthesis, measured by ``make sampler-synth`` (``make sampler-synth-met``
 fails on a negative worst slack). The slack is from the synthesis timing
-report with an ideal clock. A unit's worst path is the worst path that ends
+report with an ideal clock, and it moves by about 100 ps from one run to the
+next after small RTL changes. A unit's worst path is the worst path that ends
 in it.
 
-=================  ======  =========  =========  ==========  =======================================
+=================  ======  =========  =========  ==========  ==================================================
+unit               cells   registers  area µm²   slack (ps)  worst path
+=================  ======  =========  =========  ==========  ==================================================
+``u_regs``          1,436        333      236.5      +195.9  ``modulus_q`` to ``times7_q`` (7q)
+``u_prng``          6,669      1,323    1,112.7      +571.9  ``u_regs/start_q`` to ``seed_count_q``
+``u_uniform``      18,049      5,263    3,227.3      +545.3  ``q4_q`` to ``result_q``
+``u_unpack``          921        185      148.2      +711.7  ``u_regs/start_q`` to ``buf_s0_q``
+``u_popcount``        259         64       43.2    +1,279.1  ``u_regs/start_q`` to a gadget's ``inner_s1_q``
+``u_b2a``           7,414      1,137    1,070.5      +307.1  ``four_p1_s0_q`` to ``four_s0_q``
+top level             635        189      111.0
+whole block        35,383      8,494    5,949.3      +195.9  as ``u_regs``
+=================  ======  =========  =========  ==========  ==================================================
+
+No endpoint lies within 150 ps of the clock. The worst endpoints are bit 33
+of ``times7_q`` (+195.9 ps), bit 31 of ``ERROR_COUNT`` from ``out_ready_i``
+(+205.3 ps) and bit 31 of ``times7_q`` (+217.3 ps), all in the register unit.
+Synthesis's own estimate after placement, clock tree and buffering meets the
+clock with 66 ps to spare.
+
+Layout, measured by ``make sampler-pnr``. Cells exclude fill and tap cells.
+Recovery and removal are the checks at the asynchronous reset pins.
+
+=======================================  ============================
+figure                                   value
+=======================================  ============================
+cells                                    40,133
+cell area                                6,345.3 µm²
+core area, utilization                   13,068.6 µm², 49 %
+setup slack WC, BC                       +394.9 ps, +1,253.2 ps
+hold slack WC, BC                        +40.5 ps, +4.7 ps
+recovery slack WC, BC                    +1,504.0 ps, +1,749.1 ps
+removal slack WC, BC                     +98.2 ps, +44.9 ps
+clock skew (setup, WC)                   71.1 ps
+nets routed                              41,397 of 41,397
+router DRC violations                    0
+slew and capacitance violations          0
+=======================================  ============================
+
+The worst setup path after layout runs from the converter's
+``modulus_copy_q`` to ``arith_s1_q``, and the worst hold path from the
+uniform source's ``low_value_q`` to ``result_q`` at BC.
+
+Equivalence, measured by ``make sampler-equiv`` against the RTL of
+``rtl/ond_sampler.f``:
+
+==========================  =========================  =========================  ========
+netlist                     make target                result                     unknowns
+==========================  =========================  =========================  ========
+synthesized, units kept     ``sampler-equiv-synth``    proved equivalent, 31 s    matched
+routed, flat                ``sampler-equiv-pnr``      proved equivalent, 16 s    matched
+==========================  =========================  =========================  ========
+
+The reference holds unknown values in one place, the default of the select
+that loads the closing-beat count and tag in ``ond_smp_top``, which no state
+reaches. Both proofs match them like any other value rather than taking them
+as don't care. The routed proof holds ``rst_ni`` low in the first cycle. The
+synthesized proof pairs registers freely from any start state.
+
+Netlist test, measured by ``make sampler-gls`` (synthesized netlist) and
+``make sampler-gls-pnr`` (routed netlist). The testbench runs the netlist with
+the ASAP7 cell models, without timing, from unknown values in every register.
+Every valid, ready and interrupt output must be known from the second clock
+edge in reset onward and at the release.
+
+=================  ===========  ============  ========================  ==============
+test               polynomials  output beats  checks                    result
+=================  ===========  ============  ========================  ==============
+``vectors``        26           12,800        64,796 passed, 0 failed   pass, both
+``back_to_back``   30           16,640        66,816 passed, 0 failed   pass, both
+=================  ===========  ============  ========================  ==============
+
+``vectors`` is the default test, and ``back_to_back`` runs with
+``SAMPLER_GLS_TEST=back_to_back``.
+
+Not run: timing simulation with extracted delays, a DRC deck beyond the
+router's own check, LVS, and any check that the netlist keeps the two shares
+apart in separate cells (the masking rules below are stated for the RTL).
+
 Masking rules
 -------------
 
