@@ -31,16 +31,18 @@ module ond_chk_horner
   } ring_tag_t;
 
   // LANE MODULUS
-  // Each lane keeps its own copies of the group's modulus, one for the
-  // adders and one for the multiplier, because the group copy alone cannot
+  // Each lane keeps its own copies of the group's modulus, one for each
+  // adder and one for the multiplier, because the group copy alone cannot
   // drive every lane of the large build in a cycle. They follow the group
   // copy one cycle later, long before the first coefficient of a job.
   coef_t add_p_q;
+  coef_t acc_add_p_q;
   coef_t mul_p_q;
   coef_t mul_p_inv_neg_q;
 
   always_ff @(posedge clk_i) begin
     add_p_q         <= p_i;
+    acc_add_p_q     <= p_i;
     mul_p_q         <= p_i;
     mul_p_inv_neg_q <= p_inv_neg_i;
   end
@@ -60,9 +62,24 @@ module ond_chk_horner
 
   // The sum is written straight into its four copies, which costs the add
   // stage only the load of three more flops. The copies have no reset or
-  // enable, which leaves synthesis free to size them.
+  // enable, which leaves synthesis free to size them. A chain that is not
+  // live reaches the head as zero, and the pop picks the sum or the head value
+  // after the adder, so that neither select sits in front of the carry chain.
+  coef_t head_sum;
+  logic  unused_head_wrapped;
+
+  ond_mod_add #(
+      .Subtract(1'b0)
+  ) u_head_add (
+      .a_i      (head_value),
+      .b_i      (coef_i),
+      .p_i      (add_p_q),
+      .value_o  (head_sum),
+      .wrapped_o(unused_head_wrapped)
+  );
+
   always_ff @(posedge clk_i) begin
-    sum_q <= mul_operand(coef_add_mod(head_live ? head_value : '0, pop_i ? coef_i : '0, add_p_q));
+    sum_q    <= mul_operand(pop_i ? head_sum : head_value);
     factor_q <= mul_operand(factor_i);
   end
 
@@ -123,9 +140,10 @@ module ond_chk_horner
       tail_value_q <= '0;
       tail_live_q  <= '0;
     end else if (flush_i) begin
-      tail_live_q <= '0;
+      tail_value_q <= '0;
+      tail_live_q  <= '0;
     end else begin
-      tail_value_q <= {tail_value_q[TailDepth-2:0], product};
+      tail_value_q <= {tail_value_q[TailDepth-2:0], product_tag.live ? product : '0};
       tail_live_q  <= {tail_live_q[TailDepth-2:0], product_tag.live};
     end
   end
@@ -134,7 +152,17 @@ module ond_chk_horner
   coef_t lane_acc_q;
   coef_t lane_acc_next;
 
-  assign lane_acc_next = coef_add_mod(lane_acc_q, product, add_p_q);
+  logic  unused_acc_wrapped;
+
+  ond_mod_add #(
+      .Subtract(1'b0)
+  ) u_acc_add (
+      .a_i      (lane_acc_q),
+      .b_i      (product),
+      .p_i      (acc_add_p_q),
+      .value_o  (lane_acc_next),
+      .wrapped_o(unused_acc_wrapped)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,6 +185,7 @@ module ond_chk_horner
 
   // ASSERTIONS
   `OND_ASSERT(HornerProductAligned, (product_tag.live || product_tag.final_step) |-> product_valid)
+  `OND_ASSERT(HornerDeadHeadZero, !head_live |-> head_value == '0)
   `OND_ASSERT(HornerLastIsFinal, product_tag.last |-> product_tag.final_step)
   `OND_ASSERT_KNOWN(HornerSumKnown, sum_valid_o, sum_o)
 

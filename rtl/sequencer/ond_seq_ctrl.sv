@@ -9,6 +9,8 @@ module ond_seq_ctrl
     input  logic                           job_valid_i,
     output logic                           job_ready_o,
     input  job_t                           job_i,
+    input  job_parity_t                    job_parity_i,
+    input  logic                           job_fault_i,
     output logic                           result_valid_o,
     output job_result_t                    result_o,
     output logic                           idle_o,
@@ -134,12 +136,14 @@ module ond_seq_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
   logic               start_checker;
   logic               err_parity;
+  logic               job_err_parity;
   error_e             check_error;
   logic         [2:0] check_index;
   logic               param_only;
   logic               param_job_q;
   slot_mask_t         dst_mask_q;
   logic         [2:0] prep_index_q;
+  logic               prep_advance;
   opcode_e            cmd_opcode;
   slot_id_t           cmd_dst;
   slot_id_t           cmd_src_a;
@@ -160,9 +164,10 @@ module ond_seq_ctrl
       .rst_ni         (rst_ni),
       .accept_i       (job_accept),
       .job_i          (job_i),
+      .job_parity_i   (job_parity_i),
       .load_stage_i   (job_load),
       .check_stage_i  (job_check),
-      .parity_en_i    (job_active && !job_load),
+      .parity_en_i    (job_active),
       .tw_const_i     (tw_const_i),
       .tw_set_valid_i (tw_set_valid_i),
       .count_o        (count_q),
@@ -174,8 +179,9 @@ module ond_seq_ctrl
       .param_only_o   (param_only),
       .param_job_o    (param_job_q),
       .dst_mask_o     (dst_mask_q),
-      .err_parity_o   (err_parity),
+      .err_parity_o   (job_err_parity),
       .select_i       (prep_index_q),
+      .select_step_i  (prep_advance),
       .opcode_o       (cmd_opcode),
       .dst_o          (cmd_dst),
       .src_a_o        (cmd_src_a),
@@ -218,6 +224,9 @@ module ond_seq_ctrl
 
   assign scan_pass       = job_scan && scan_done && !scan_fail;
 
+  // A fault in the ring manager's copy of the record fields ends the job like
+  // a parity error in the sequencer's own copy of the descriptor
+  assign err_parity      = job_err_parity || job_fault_i;
   assign err_parity_o    = err_parity;
   assign job_p_o         = const_q.p;
   assign job_p_inv_neg_o = const_q.p_inv_neg;
@@ -402,6 +411,7 @@ module ond_seq_ctrl
       .prep_wait_o      (prep_wait),
       .prep_done_o      (prep_done),
       .prep_index_o     (prep_index_q),
+      .prep_advance_o   (prep_advance),
       .main_pass_i      (main_pass),
       .verify_pass_i    (verify_pass),
       .needs_verify_i   (needs_verify),
@@ -628,7 +638,9 @@ module ond_seq_ctrl
 
   // RESULT REGISTER
   // The result leaves one cycle after the decision, from flops, so that
-  // the register file's counters do not see the decision logic.
+  // the register file's counters do not see the decision logic. The register
+  // follows the accounting until the result state holds it, so the late
+  // finish decision does not reach its enable.
   job_result_t result_q;
   logic        result_valid_q;
 
@@ -638,7 +650,7 @@ module ond_seq_ctrl
       result_q       <= '0;
     end else begin
       result_valid_q <= finish;
-      if (finish) begin
+      if (!result_stage) begin
         result_q <= job_result;
       end
     end
@@ -687,6 +699,7 @@ module ond_seq_ctrl
   `OND_ASSERT(CtrlVerifyWritesNothing, verify_active_q |-> !cur_writes_q)
   `OND_ASSERT(CtrlMainAfterList, launch_main && !is_param |-> (chk_ptr_q == chk_count_q))
   `OND_ASSERT(CtrlSuccessNoAbort, (finish && !recovering) |-> !chk_abort_i)
+  `OND_ASSERT(CtrlResultHeld, result_valid_q |-> result_stage)
   `OND_ASSERT(CtrlNoRetryAfterCommit, (result_valid_o && committed_q) |-> !result_o.retry_allowed)
   `OND_ASSERT(CtrlCommitBusyInJob, commit_busy_i |-> commit_wait_q)
   `OND_ASSERT_KNOWN(CtrlResultKnown, result_valid_o, result_o)
