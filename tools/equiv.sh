@@ -73,13 +73,14 @@ gatesyn ref --top "$top" "${ref_options[@]}" --findings "$folder/in/findings.txt
 # the reference writer asks. A routed unit takes this for every finding that
 # leaves x, a whole build only for reads past the end of an array (SV-276),
 # where synthesis may pick any value. For any other x the netlist must agree
-# whatever value it takes.
+# whatever value it takes. EQUIV_MATCH_X=1 keeps every x matched in both
+# modes, whatever the findings say.
 x_findings='^(x|undriven|full_case|parallel_case) '
 if [[ $mode == whole ]]; then
   x_findings='^x Index'
 fi
 golden_x=free
-if grep -qE "$x_findings" "$folder/in/findings.txt"; then
+if [[ ${EQUIV_MATCH_X:-0} != 1 ]] && grep -qE "$x_findings" "$folder/in/findings.txt"; then
   golden_x=dont_care
 fi
 
