@@ -636,10 +636,11 @@ $(SAMPLER_NETLIST_DIR)/$(SAMPLER_TOP).v $(SAMPLER_NETLIST_DIR)/stages/hints.lec 
 
 sampler-equiv: sampler-equiv-synth sampler-equiv-pnr
 
+# Every unknown of the reference is matched, not taken as don't care
 sampler-equiv-synth: $(SAMPLER_NETLIST_DIR)/stages/hints.lec
-	$(EQUIV_JOB) $(SAMPLER_NETLIST_DIR)/equiv $(SAMPLER_TOP) $(SAMPLER_LIST) \
+	EQUIV_MATCH_X=1 $(EQUIV_SCRIPT) whole $(SAMPLER_NETLIST_DIR)/equiv $(SAMPLER_TOP) \
 	  $(SAMPLER_NETLIST_DIR)/$(SAMPLER_TOP).v $(SAMPLER_NETLIST_DIR)/stages $(ASAP7_PLATFORM) \
-	  $(EQUIV_BUDGET_S)
+	  $(EQUIV_BUDGET_S) $(SAMPLER_LIST)
 
 # The routed netlist of make sampler-pnr
 sampler-equiv-pnr:
