@@ -328,8 +328,9 @@ Synthesis and layout
 --------------------
 
 We synthesize the block at 400 MHz with the ASAP7 slow-corner RVT cells and
-the engine's synthesis constraints, each unit kept as its own level. The
-adders use parallel-prefix carries, and q and -q are held in a few register
+the engine's synthesis constraints, each unit kept as its own level. Every
+add of the converter that depends on the shares is an instance of the common
+prefix adder (``ond_prefix_add``), and q and -q are held in a few register
 copies so that no copy drives more than one stage and share. For layout the
 block is synthesized flat and placed and routed whole with the stock OpenROAD
 flow, from the engine's layout config and constraint file (separate minimum
@@ -339,9 +340,9 @@ order.
 
 Synthesis, measured by ``make sampler-synth`` (``make sampler-synth-met``
 fails on a negative worst slack). The slack is from the synthesis timing
-report with an ideal clock, and it moves by about 100 ps from one run to the
-next after small RTL changes. A unit's worst path is the worst path that ends
-in it.
+report with an ideal clock. Synthesis gives the same result for the same
+source, but small source changes that keep the logic move the converter's
+slack by up to 240 ps. A unit's worst path is the worst path that ends in it.
 
 =================  ======  =========  =========  ==========  ==================================================
 unit               cells   registers  area µm²   slack (ps)  worst path
