@@ -347,21 +347,20 @@ slack by up to 240 ps. A unit's worst path is the worst path that ends in it.
 =================  ======  =========  =========  ==========  ==================================================
 unit               cells   registers  area µm²   slack (ps)  worst path
 =================  ======  =========  =========  ==========  ==================================================
-``u_regs``          1,436        333      236.5      +195.9  ``modulus_q`` to ``times7_q`` (7q)
-``u_prng``          6,669      1,323    1,112.7      +571.9  ``u_regs/start_q`` to ``seed_count_q``
-``u_uniform``      18,049      5,263    3,227.3      +545.3  ``q4_q`` to ``result_q``
-``u_unpack``          921        185      148.2      +711.7  ``u_regs/start_q`` to ``buf_s0_q``
-``u_popcount``        259         64       43.2    +1,279.1  ``u_regs/start_q`` to a gadget's ``inner_s1_q``
-``u_b2a``           7,414      1,137    1,070.5      +307.1  ``four_p1_s0_q`` to ``four_s0_q``
-top level             635        189      111.0
-whole block        35,383      8,494    5,949.3      +195.9  as ``u_regs``
+``u_regs``          1,438        333      236.3      +191.2  ``modulus_q`` to ``times7_q`` (7q)
+``u_prng``          6,680      1,323    1,112.8      +448.5  ``u_regs/start_q`` to ``seed_q``
+``u_uniform``      18,036      5,263    3,226.0      +556.2  ``q4_q`` to ``result_q``
+``u_unpack``          920        185      148.0      +676.2  ``u_regs/start_q`` to ``buf_s0_q``
+``u_popcount``        263         64       43.4    +1,084.2  ``u_regs/start_q`` to ``fresh_p1_q``
+``u_b2a``           7,177      1,137    1,051.2      +410.9  ``four_p1_s0_q`` to ``four_s0_q``
+top level             631        189      110.9
+whole block        35,145      8,494    5,928.7      +191.2  as ``u_regs``
 =================  ======  =========  =========  ==========  ==================================================
 
-No endpoint lies within 150 ps of the clock. The worst endpoints are bit 33
-of ``times7_q`` (+195.9 ps), bit 31 of ``ERROR_COUNT`` from ``out_ready_i``
-(+205.3 ps) and bit 31 of ``times7_q`` (+217.3 ps), all in the register unit.
-Synthesis's own estimate after placement, clock tree and buffering meets the
-clock with 66 ps to spare.
+No endpoint lies within 150 ps of the clock. The four worst endpoints are
+bits 33, 31, 32 and 30 of ``times7_q`` in the register unit (+191.2, +211.9,
++242.9 and +278.7 ps). Synthesis's own estimate after placement, clock tree
+and buffering meets the clock with 138 ps to spare.
 
 Layout, measured by ``make sampler-pnr``. Cells exclude fill and tap cells.
 Recovery and removal are the checks at the asynchronous reset pins.
@@ -369,22 +368,22 @@ Recovery and removal are the checks at the asynchronous reset pins.
 =======================================  ============================
 figure                                   value
 =======================================  ============================
-cells                                    40,133
-cell area                                6,345.3 µm²
-core area, utilization                   13,068.6 µm², 49 %
-setup slack WC, BC                       +394.9 ps, +1,253.2 ps
-hold slack WC, BC                        +40.5 ps, +4.7 ps
-recovery slack WC, BC                    +1,504.0 ps, +1,749.1 ps
-removal slack WC, BC                     +98.2 ps, +44.9 ps
-clock skew (setup, WC)                   71.1 ps
-nets routed                              41,397 of 41,397
+cells                                    40,386
+cell area                                6,354.7 µm²
+core area, utilization                   13,056.3 µm², 49 %
+setup slack WC, BC                       +615.9 ps, +1,336.1 ps
+hold slack WC, BC                        +40.9 ps, +4.9 ps
+recovery slack WC, BC                    +1,050.7 ps, +1,529.2 ps
+removal slack WC, BC                     +145.1 ps, +69.0 ps
+clock skew (setup, WC)                   71.2 ps
+nets routed                              41,621 of 41,621
 router DRC violations                    0
 slew and capacitance violations          0
 =======================================  ============================
 
-The worst setup path after layout runs from the converter's
-``modulus_copy_q`` to ``arith_s1_q``, and the worst hold path from the
-uniform source's ``low_value_q`` to ``result_q`` at BC.
+The worst setup path after layout runs from ``out_ready_i`` to
+``ERROR_COUNT``, and the worst hold path from the uniform source's
+``limit_low_q`` to ``limit_q`` at BC.
 
 Equivalence, measured by ``make sampler-equiv`` against the RTL of
 ``rtl/ond_sampler.f``:
@@ -392,7 +391,7 @@ Equivalence, measured by ``make sampler-equiv`` against the RTL of
 ==========================  =========================  =========================  ========
 netlist                     make target                result                     unknowns
 ==========================  =========================  =========================  ========
-synthesized, units kept     ``sampler-equiv-synth``    proved equivalent, 31 s    matched
+synthesized, units kept     ``sampler-equiv-synth``    proved equivalent, 37 s    matched
 routed, flat                ``sampler-equiv-pnr``      proved equivalent, 16 s    matched
 ==========================  =========================  =========================  ========
 
