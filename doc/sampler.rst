@@ -325,19 +325,102 @@ at LOG2N 8) without changing the default build. In general a packet has
 ceil(2*eta*n/64) beats, which is one beat at these sizes, and the unused bits
 of its last beat are dropped.
 
-Synthesis
----------
+Synthesis and layout
+--------------------
 
-``make sampler-synth`` synthesizes the block at 400 MHz with the slow-corner
-cells, each unit kept as its own level. The last run gave 35,145 cells, 8,494
-registers and a worst setup slack of 191 ps (in the registers' multiples of
-q), by ideal clocks and wires before any repair. The slowest datapath paths
-are the converter's modular sums (411 ps). Synthesis gives the same result
-for the same source, but small source changes that keep the logic move the
-converter's slack by up to 240 ps. Every add of the converter that depends on
-the shares is an instance of the common prefix adder (``ond_prefix_add``), and
-q and -q are held in a few register copies so that no copy drives more than
-one stage and share. Layout has not been run for the sampler.
+We synthesize the block at 400 MHz with the ASAP7 slow-corner RVT cells and
+the engine's synthesis constraints, each unit kept as its own level. Every
+add of the converter that depends on the shares is an instance of the common
+prefix adder (``ond_prefix_add``), and q and -q are held in a few register
+copies so that no copy drives more than one stage and share. For layout the
+block is synthesized flat and placed and routed whole with the stock OpenROAD
+flow, from the engine's layout config and constraint file (separate minimum
+and maximum delays on every port, slow corner WC and fast corner BC). The
+block has no memory macro. ``make sampler-signoff`` runs every step below in
+order.
+
+Synthesis, measured by ``make sampler-synth`` (``make sampler-synth-met``
+fails on a negative worst slack). The slack is from the synthesis timing
+report with an ideal clock. Synthesis gives the same result for the same
+source, but small source changes that keep the logic move the converter's
+slack by up to 240 ps. A unit's worst path is the worst path that ends in it.
+
+=================  ======  =========  =========  ==========  ==================================================
+unit               cells   registers  area µm²   slack (ps)  worst path
+=================  ======  =========  =========  ==========  ==================================================
+``u_regs``          1,438        333      236.3      +191.2  ``modulus_q`` to ``times7_q`` (7q)
+``u_prng``          6,680      1,323    1,112.8      +448.5  ``u_regs/start_q`` to ``seed_q``
+``u_uniform``      18,036      5,263    3,226.0      +556.2  ``q4_q`` to ``result_q``
+``u_unpack``          920        185      148.0      +676.2  ``u_regs/start_q`` to ``buf_s0_q``
+``u_popcount``        263         64       43.4    +1,084.2  ``u_regs/start_q`` to ``fresh_p1_q``
+``u_b2a``           7,177      1,137    1,051.2      +410.9  ``four_p1_s0_q`` to ``four_s0_q``
+top level             631        189      110.9
+whole block        35,145      8,494    5,928.7      +191.2  as ``u_regs``
+=================  ======  =========  =========  ==========  ==================================================
+
+No endpoint lies within 150 ps of the clock. The four worst endpoints are
+bits 33, 31, 32 and 30 of ``times7_q`` in the register unit (+191.2, +211.9,
++242.9 and +278.7 ps). Synthesis's own estimate after placement, clock tree
+and buffering meets the clock with 138 ps to spare.
+
+Layout, measured by ``make sampler-pnr``. Cells exclude fill and tap cells.
+Recovery and removal are the checks at the asynchronous reset pins.
+
+=======================================  ============================
+figure                                   value
+=======================================  ============================
+cells                                    40,386
+cell area                                6,354.7 µm²
+core area, utilization                   13,056.3 µm², 49 %
+setup slack WC, BC                       +615.9 ps, +1,336.1 ps
+hold slack WC, BC                        +40.9 ps, +4.9 ps
+recovery slack WC, BC                    +1,050.7 ps, +1,529.2 ps
+removal slack WC, BC                     +145.1 ps, +69.0 ps
+clock skew (setup, WC)                   71.2 ps
+nets routed                              41,621 of 41,621
+router DRC violations                    0
+slew and capacitance violations          0
+=======================================  ============================
+
+The worst setup path after layout runs from ``out_ready_i`` to
+``ERROR_COUNT``, and the worst hold path from the uniform source's
+``limit_low_q`` to ``limit_q`` at BC.
+
+Equivalence, measured by ``make sampler-equiv`` against the RTL of
+``rtl/ond_sampler.f``:
+
+==========================  =========================  =========================  ========
+netlist                     make target                result                     unknowns
+==========================  =========================  =========================  ========
+synthesized, units kept     ``sampler-equiv-synth``    proved equivalent, 37 s    matched
+routed, flat                ``sampler-equiv-pnr``      proved equivalent, 16 s    matched
+==========================  =========================  =========================  ========
+
+The reference holds unknown values in one place, the default of the select
+that loads the closing-beat count and tag in ``ond_smp_top``, which no state
+reaches. Both proofs match them like any other value rather than taking them
+as don't care. The routed proof holds ``rst_ni`` low in the first cycle. The
+synthesized proof pairs registers freely from any start state.
+
+Netlist test, measured by ``make sampler-gls`` (synthesized netlist) and
+``make sampler-gls-pnr`` (routed netlist). The testbench runs the netlist with
+the ASAP7 cell models, without timing, from unknown values in every register.
+Every valid, ready and interrupt output must be known from the second clock
+edge in reset onward and at the release.
+
+=================  ===========  ============  ========================  ==============
+test               polynomials  output beats  checks                    result
+=================  ===========  ============  ========================  ==============
+``vectors``        26           12,800        64,796 passed, 0 failed   pass, both
+``back_to_back``   30           16,640        66,816 passed, 0 failed   pass, both
+=================  ===========  ============  ========================  ==============
+
+``vectors`` is the default test, and ``back_to_back`` runs with
+``SAMPLER_GLS_TEST=back_to_back``.
+
+Not run: timing simulation with extracted delays, a DRC deck beyond the
+router's own check, LVS, and any check that the netlist keeps the two shares
+apart in separate cells (the masking rules below are stated for the RTL).
 
 Masking rules
 -------------
