@@ -63,17 +63,18 @@ ci: tools-present
 	$(MAKE) sampler-formal
 	$(MAKE) sampler-leak
 	$(MAKE) coverage
+	$(MAKE) sampler-coverage
 	$(MAKE) mutants
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) sampler-lint
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall rtl/lint.vlt -F rtl/ond_$*.f -F rtl/ond_macros.f --top-module ond_top
 	slang -F rtl/ond_$*.f -F rtl/ond_macros.f --top ond_top
 
 # ELABORATION
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) sampler-elab
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(ELAB) $(foreach model,$(shell cat rtl/ond_macros.f),$(ELAB_TRUSTED) rtl/$(model)) -F rtl/ond_$*.f
@@ -171,16 +172,17 @@ $(foreach triple,$(SAMPLER_UNIT_TESTS),$(eval $(call sampler_unit_rule,$(call sa
 sampler-unit: $(SAMPLER_UNIT_LOGS)
 	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(SAMPLER_UNIT_LOGS)
 
-test: $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) $(SAMPLER_UNIT_LOGS) vectors
+test: $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) $(SAMPLER_UNIT_LOGS) vectors sampler-test
 	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) \
 	  $(SAMPLER_UNIT_LOGS)
 
-# The committed vector files must match what their generator writes
+# The committed vector files must match what their generators write. The
+# sampler's stream vectors have a folder and a rule of their own.
 vectors:
 	@mkdir -p $(BUILD_DIR)/vectors
 	$(PYTHON) dv/scripts/gen_vectors.py --out $(BUILD_DIR)/vectors
 	$(PYTHON) dv/scripts/smp_trivium.py --out $(BUILD_DIR)/vectors
-	diff -r -q $(BUILD_DIR)/vectors dv/tests/cases
+	diff -r -q -x sampler $(BUILD_DIR)/vectors dv/tests/cases
 
 # COVERAGE
 # Line, branch and cover-point coverage of the top-level tests and some unit
