@@ -21,6 +21,9 @@ HERE = pathlib.Path(__file__).parent
 WORK = ROOT / "build" / "mutants"
 BUILD = "large"
 TIME_LIMIT = 600
+# A leakage row builds its own model and netlist probes and runs thousands of
+# traces, so it gets longer before its wall clock counts as a time-out.
+TARGET_TIME_LIMIT = 1800
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 
 # Tests that are make targets of their own, with the lines that tell a failed
@@ -105,7 +108,7 @@ def run(row):
 def run_target(copy, target):
     try:
         result = subprocess.run(["make", "-C", str(copy), target], capture_output=True, text=True,
-                                timeout=TIME_LIMIT)
+                                timeout=TARGET_TIME_LIMIT)
     except subprocess.TimeoutExpired:
         return "time-out"
     text = result.stdout + result.stderr
