@@ -369,8 +369,9 @@ EQUIV_RUNS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,$(PNR_UNITS_
 
 .PHONY: equiv-unit equiv-pnr $(EQUIV_RUNS)
 
+# Every unknown of the reference is matched, none taken as don't care
 equiv-unit:
-	$(EQUIV_SCRIPT) unit $(PNR_DIR)/equiv $(PNR_UNIT) \
+	EQUIV_MATCH_X=1 $(EQUIV_SCRIPT) unit $(PNR_DIR)/equiv $(PNR_UNIT) \
 	  $(PNR_DIR)/results/asap7/ondangwa/$(PNR_BUILD)/6_final.v $(PNR_DIR)/synth/stages \
 	  $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S) rtl/ond_$(PNR_BUILD).f rtl/ond_macros.f
 
