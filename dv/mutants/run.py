@@ -15,6 +15,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).parent
@@ -24,6 +25,12 @@ TIME_LIMIT = 600
 # A leakage row builds its own model and netlist probes and runs thousands of
 # traces, so it gets longer before its wall clock counts as a time-out.
 TARGET_TIME_LIMIT = 1800
+# At most two leakage rows build their models at once, because each compile
+# of the fully public model takes gigabytes.
+TARGET_SLOTS = threading.Semaphore(2)
+# Each copy's make runs on its own, outside the jobserver of a calling make.
+CHILD_ENV = {key: value for key, value in os.environ.items()
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 
 # Tests that are make targets of their own, with the lines that tell a failed
@@ -90,7 +97,8 @@ def run(row):
         kind, _, name = row["test"].partition("_")
         log = f"build/test/{BUILD}/{kind}_{name}.log"
     try:
-        subprocess.run(["make", "-C", str(copy), log], capture_output=True, timeout=TIME_LIMIT)
+        subprocess.run(["make", "-C", str(copy), log], capture_output=True, timeout=TIME_LIMIT,
+                       env=CHILD_ENV)
     except subprocess.TimeoutExpired:
         return "time-out"
     text = (copy / log).read_text(errors="replace") if (copy / log).exists() else ""
@@ -107,8 +115,9 @@ def run(row):
 
 def run_target(copy, target):
     try:
-        result = subprocess.run(["make", "-C", str(copy), target], capture_output=True, text=True,
-                                timeout=TARGET_TIME_LIMIT)
+        with TARGET_SLOTS:
+            result = subprocess.run(["make", "-C", str(copy), target], capture_output=True, text=True,
+                                    timeout=TARGET_TIME_LIMIT, env=CHILD_ENV)
     except subprocess.TimeoutExpired:
         return "time-out"
     text = result.stdout + result.stderr
