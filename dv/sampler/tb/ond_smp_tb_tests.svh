@@ -683,6 +683,9 @@ endtask
 // Reset at a random point of the traffic. In the first cycle after it a
 // register is read and the next packet is already offered, which must wait
 // for ENABLE.
+// A class member, so the watch forked below sees it change
+bit reset_watching;
+
 task test_reset_traffic();
   for (int round = 0; round < 5; round++) begin
     smp_params params = random_params();
@@ -691,7 +694,6 @@ task test_reset_traffic();
     logic [1:0] resp;
     logic [31:0] status;
     int unsigned waited = 0;
-    bit watching = 0;
     set_traffic(10, 20, 10);
     reg_write(RegIrqEnable, 32'h3);
     enable(params);
@@ -756,10 +758,11 @@ task test_reset_traffic();
     check_registers($sformatf("reset_traffic round %0d: ", round));
 
     // ENABLE accepted with no seed, watched from the first register write
-    watching = 1;
+    reset_watching = 1;
     fork
-      while (watching) begin
+      forever begin
         @(posedge vif.clk);
+        if (!reset_watching) break;
         ond_tb_report::check(!vif.in_ready,
                              "reset_traffic: in_ready_o high before the FIFOs were filled");
       end
@@ -771,7 +774,7 @@ task test_reset_traffic();
                          "reset_traffic: STATUS.READY set before the FIFOs were filled");
     ond_tb_report::check(scoreboard.polys.size() == 0,
                          "reset_traffic: first beat taken before the FIFOs were filled");
-    watching = 0;
+    reset_watching = 0;
 
     // the offered packet runs once seeded
     set_traffic(10, 20, 10);
