@@ -269,9 +269,9 @@ code   name             cause
 0x0D   FETCH_FAULT      the same descriptor failed its fetch checks twice
 =====  ===============  ==========================================================
 
-=====  ===============  ==========================================================
+=====  ==========================================================
 code   detector
-=====  ===============  ==========================================================
+=====  ==========================================================
 0      none
 1      double ECC error in the scratchpad
 2      double ECC error in the twiddle store
@@ -281,7 +281,7 @@ code   detector
 6      DMA duplicate mismatch
 7      evaluation check failed
 8      progress watchdog
-=====  ===============  ==========================================================
+=====  ==========================================================
 
 A job that ends in any error invalidates and zeroes every slot that it names
 as a destination before the next job starts, so a half-written slot is never
