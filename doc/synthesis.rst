@@ -208,26 +208,28 @@ Results
 The slack is from the synthesis timing report, which takes the clock as ideal,
 estimates wire load from fan-out and leaves the buffering of high fan-out nets to
 layout. Synthesis also gives an estimate of the whole design after placement, clock
-tree and buffering. That estimate meets the clock with 50 ps to spare in the small
-build and 68 ps in the large build. The report slacks move by up to about 250 ps
-from one run to the next after small RTL changes, also in units whose RTL did not
-change. Areas are in square micrometres and include the macros. A unit's worst path
-is the worst path that ends in it, so it may start in another unit.
+tree and buffering, which meets the clock with 64 ps to spare in the small build
+and 77 ps in the large build. Synthesis gives the same result for the same
+source, but the report slacks move by up to about 250 ps after small RTL
+changes, also in units whose RTL did not change. Areas are in square
+micrometres and include the macros. A unit's worst path is the worst path that
+ends in it, so it may start in another unit. Both tables are of the RTL as it
+stands.
 
 Small build, measured by ``make synth-small``:
 
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         12,759   2,029.4      +155.6  ``u_ring_mgr/pf_ring_q`` to ``u_ring_mgr/pf_addr_q``
-``u_dma``          23,976   5,300.2      +146.0  ``u_read/u_unpack/width_q`` to ``u_read/u_unpack/buffer_q``
-``u_seq``          18,080   3,087.8      +142.7  ``u_ctrl/u_ranges/first_start_q`` to ``fail_index_q``
-``u_param_gen``     8,291   1,310.0      +321.4  lane 0 ``out0_q`` to ``chain_end_q``
-``u_scratchpad``    8,444   7,793.6      +231.6  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       2,807   7,173.9      +339.1  macro read row to ``decoded_3_q``
-``u_bfly_array``   10,943   1,561.2      +157.8  ``u_seq/u_pipe/pg_active_q`` to lane 0 ``early_q[1]``
-``u_checker``      40,693   6,113.9      +292.3  ``u_bind/queue_head_q`` to a group's ``fifo_q``
-whole design      126,086  34,377.6      +142.7  as ``u_seq``
+``u_host``         14,675   2,292.7      +387.8  ``u_ring_mgr/pf_ring_addr_copy_q`` to ``pf_addr_q``
+``u_dma``          27,599   5,847.4      +431.6  ``u_read/u_unpack/width_q`` to ``u_read/desc_open_copy_q``
+``u_seq``          19,283   3,248.8      +150.1  ``u_ctrl/u_ranges/first_start_q`` to ``store_below_q``
+``u_param_gen``     8,824   1,401.0      +472.9  ``issue_round_q`` to ``imm_w_q``
+``u_scratchpad``    8,498   7,794.8      +197.7  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       2,804   7,172.0      +323.7  RAM wrapper ``rd_row_copy_q`` to ``decoded_3_q``
+``u_bfly_array``   10,970   1,562.7      +362.0  ``u_seq/u_pipe/lane_q`` to lane 0 ``early_q[1]``
+``u_checker``      40,531   6,134.1      +258.2  ``u_bind/queue_head_q`` to a group's ``fill_q``
+whole design      133,284  35,461.4      +150.1  as ``u_seq``
 ================  =======  ========  ==========  ==========================================================
 
 Large build, measured by ``make synth-large``:
@@ -235,49 +237,38 @@ Large build, measured by ``make synth-large``:
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         12,797   2,030.7      +147.6  ``u_ring_mgr/pf_ring_q`` to ``u_ring_mgr/cpl_claim_q``
-``u_dma``          53,011  10,282.3        −6.7  ``u_stage/write_data_q`` to a staging macro's ``wdata_in``
-``u_seq``          24,946   4,417.5       +38.6  ``u_ctrl/u_ranges/first_end_q`` to ``fail_index_q``
-``u_param_gen``     9,729   1,572.2       +30.9  ``state_q`` to ``imm_y_q``
-``u_scratchpad``   43,225  23,607.8      +129.1  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       5,658  14,318.5      +211.2  macro read data to ``decoded_3_q``
-``u_bfly_array``   59,315   8,461.2       +41.2  ``u_seq/u_pipe/pg_active_q`` to lane 0 ``early_q[1]``
-``u_checker``     127,909  19,856.1       +95.5  a group's ``head_q`` to a lane's ``sum_q``
-whole design      336,692  84,554.6        −6.7  as ``u_dma``
+``u_host``         14,521   2,301.0      +341.3  ``u_ring_mgr/pf_ring_addr_copy_q`` to ``pf_addr_q``
+``u_dma``          58,344  11,069.3      +194.9  ``u_commit/index_q`` to ``u_burst_copy/left_q``
+``u_seq``          26,283   4,625.3      +297.2  ``u_ctrl/u_ranges/first_start_q`` to ``store_below_q``
+``u_param_gen``    10,632   1,697.5      +162.0  ``p_q`` to ``n_inv_q``
+``u_scratchpad``   44,083  23,721.7      +176.4  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       5,642  14,318.4      +342.3  macro read data to ``decoded_3_q``
+``u_bfly_array``   60,157   8,543.0      +126.7  lane 3 ``u_mont_mul/product_q`` to ``out0_q``
+``u_checker``     131,229  20,046.3       −27.8  Horner ``lane_acc_q`` to itself (lane 0, group 1)
+whole design      350,995  86,331.3       −27.8  as ``u_checker``
 ================  =======  ========  ==========  ==========================================================
-
-The timing fixes cost little area. Synthesized with the same settings before them,
-the merged RTL took 34,136.7 µm² (small) and 83,992.2 µm² (large), with worst
-slacks of −142.2 ps and −77.1 ps, so the fixes add 0.7% in both builds. The areas
-of the earlier rounds (29,672.9 and 78,340.9 µm²) predate the staged stores and the
-commit.
 
 Failing paths
 -------------
 
-The tables above are from the second timing round. After it, the DMA gained a
-read-back of staging, a register in front of the staging macros and a voted W
-beat count, the sequencer a registered load residue, and the residue predictor
-now takes the multiplier quotient a cycle early. Two runs of ``make synth`` on
-that RTL (the second differs from the first only by the predictor change)
-gave:
+The small build meets the clock in the report with every endpoint at 150 ps or
+more. The large build fails it at one loop: the Horner lane accumulator of the
+checker (``lane_acc_q``, −27.8 ps, and ``sum_o``, −25.0 ps, which it loads). Its
+modular add runs from the accumulator register back to itself, and synthesis
+builds the add as a ripple chain and drives the 31-bit result select from one
+unbuffered gate, which the report charges about 340 ps. The same path failed by
+the same figure in the two runs before the last one, whose RTL differed only in
+the ring manager, the sequencer and the RAM wrapper. The best figure of this
+round was +87.0 ps, in a run of the RTL before the last ring manager and
+sequencer fix, where this path did not fail. The fix we see, an accumulator held
+below 2p with its reduction taken from a registered flag, changes the checker's
+Horner lanes and was not made. No timing exception was added. The layout of the
+large lane group meets 400 MHz at both corners (below), and synthesis's own
+layout estimate meets it.
 
-=====  ===========  ==================================================================  =================
-build  worst slack  failing endpoints                                                   layout estimate
-=====  ===========  ==================================================================  =================
-small  +31.3 ps     none                                                                met, 10 ps spare
-large  −24.0 ps     residue predictor ``final_q`` from the quotient ``m_q`` (5)         met, 81 ps spare
-small  −69.5 ps     ring manager ``cpl_claim_q`` from ``pf_ring_q`` (2)                 met, 2 ps spare
-large  −102.4 ps    checker Horner ``sum_q`` of lane 3 from a group's ``head_q``        met, 46 ps spare
-=====  ===========  ==================================================================  =================
-
-The second run's failures are in units whose RTL did not change between the
-two runs, which shows the spread of the report from one run to the next (up to
-about 250 ps). The best figures of this work are +142.7 ps (small) and −6.7 ps
-(large), from the second timing round. So the synthesis timing report of the
-final RTL does not meet 400 MHz in either build, and no timing exception was
-added. The layout of every unit meets 400 MHz at both corners with margin
-(below), and synthesis's own layout estimate meets it in every run.
+Two more endpoint groups of the large build lie below 150 ps without failing:
+the lane's final subtraction from the multiplier's product (+126.7 ps) and the
+lane operand stage from the sequencer's lane control ``lane_q`` (+129.8 ps).
 
 Layout
 ------
@@ -306,60 +297,59 @@ only. The large DMA (53,766 cells after synthesis) and the large scratchpad (47,
 are over 40,000 cells and have no lane or group parameter, so they were laid out
 whole.
 
-Measured by ``make pnr PNR_BUILD=<build> PNR_UNIT=<module>`` and, for equivalence,
-``make equiv-unit`` with the same settings. Every row has every net routed and no
-router DRC violation. Slacks are in ps (WC the slow corner, BC the fast one); area
-includes the macros. The RTL is that of the staged stores with the multiplier and
-adder changes of the first timing round, before the checker and ring manager timing
-changes described above.
+Measured by ``make pnr-all`` (one unit: ``make pnr PNR_BUILD=<build>
+PNR_UNIT=<module>``) and, for equivalence, ``make equiv-pnr`` (one unit: ``make
+equiv-unit`` with the same settings), on the RTL as it stands. Every row has
+every net routed and no router DRC violation. Slacks are in ps (WC the slow
+corner, BC the fast one), and area includes the macros.
 
-=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
 build  unit                cells    macros  area µm²   setup WC  setup BC  hold WC  hold BC  equivalence
-=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
-small  ``ond_host``         18,197       0    2,551.8    +272.6   +1242.4    +61.9    +14.2  proved
-small  ``ond_dma``          35,887       6    6,348.1    +570.4   +1072.6    +49.1     +7.0  proved
-small  ``ond_seq``          28,628       0    4,008.8    +345.1    +941.0    +36.2     +3.3  proved, x free
-small  ``ond_param_gen``    10,218       0    1,487.5    +556.0   +1283.1    +47.3     +8.3  proved
-small  ``ond_scratchpad``   14,703      24    8,398.1    +548.0   +1417.3    +42.7     +6.5  proved
-small  ``ond_twiddle``       5,591       2    7,492.1    +745.3   +1409.3    +42.0     +5.8  proved
-small  ``ond_bfly_array``   10,476       0    1,444.2    +332.5   +1164.2    +37.3     +4.2  proved
-small  ``ond_checker``      38,876       0    5,649.9    +407.8    +962.0    +36.2     +4.6  proved
-large  ``ond_host``         18,430       0    2,575.5    +175.6   +1241.6    +56.5    +14.3  proved
-large  ``ond_dma``          77,384       9   12,563.9    +403.4    +997.0    +49.0     +8.3  proved, x free
-large  ``ond_seq``          44,335       0    6,644.0    +227.8    +906.9    +31.5     +2.8  proved, x free
-large  ``ond_param_gen``    12,161       0    1,787.0    +272.4   +1147.2    +45.7     +8.6  proved
-large  ``ond_scratchpad``   78,337      64   26,757.9    +381.7   +1249.7    +42.0     +6.1  proved
-large  ``ond_twiddle``      11,853       4   15,039.3    +577.0   +1375.5    +41.5     +5.9  proved
-large  ``ond_bfly_lane``    13,954       0    1,929.1    +172.5   +1088.2    +35.8     +4.5  proved
-large  ``ond_chk_group``    47,911       0    6,929.9    +232.6   +1134.0    +36.1     +4.2  proved, x free
-=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
+small  ``ond_host``         18,729       0    2,626.3    +420.6   +1238.5    +55.3    +12.1  proved
+small  ``ond_dma``          41,283       6    7,069.4    +324.0   +1101.0    +42.3     +6.2  unfinished
+small  ``ond_seq``          30,987       0    4,198.3    +660.7   +1091.1    +35.9     +3.4  proved
+small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44.2     +6.7  proved
+small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42.9     +6.5  proved
+small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved
+small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved
+small  ``ond_checker``      45,939       0    6,555.6    +535.7   +1023.8    +39.9     +4.7  proved
+large  ``ond_host``         18,990       0    2,653.1    +420.8   +1233.2    +56.7    +12.8  proved
+large  ``ond_dma``          89,570       9   13,807.4    +316.1    +999.3    +58.0     +9.2  unfinished
+large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved
+large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42.1     +6.0  proved
+large  ``ond_scratchpad``   74,888      64   26,568.1    +474.9   +1250.4    +42.0     +6.0  proved
+large  ``ond_twiddle``      11,363       4   14,987.9    +664.4   +1262.4    +41.5     +5.4  proved
+large  ``ond_bfly_lane``    17,687       0    2,346.6    +488.7   +1238.8    +39.6     +4.4  proved
+large  ``ond_chk_group``    59,129       0    8,331.3    +559.4   +1034.1    +35.0     +3.4  proved
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
 
-The large DMA needed a second attempt. At the first try's utilization (30%) it
-failed hold at BC by 2.9 ps, because hold repair reached its buffer limit in full
-rows. It passes at 25% utilization and 0.50 placement density.
+The units were laid out in two groups, because the ring manager, the sequencer
+and the RAM wrapper of the twiddle store changed last. The other ten units were
+laid out on RTL that differs from the final RTL only in those files, and every
+routed unit but the two DMA units is proved equal to the final RTL. Each proof runs with ``rst_ni``
+low in the first cycle, and every unknown of the reference is matched, none
+taken as don't care. The references of the ring manager, sequencer, parameter
+generator and checker hold unknowns (the unreachable default of a select), and
+their netlists agree whatever value those take. The two DMA proofs had not
+finished: they were still searching after 32 minutes of a 90-minute budget,
+because the check could not use the inner stages of synthesis as hints (their
+netlists name the staging macro, which the hint reader does not know). A run
+of both that took the reference's unknowns as don't care had been stopped
+unfinished after 45 minutes as well.
 
-"x free" means that the reference holds unknown values (the sequencer reads
-``cmd_q`` and ``chk_list_q`` past their ends) and the check took them as don't care,
-which is a weaker claim than a proof with every unknown matched. Every proof ran
-with ``rst_ni`` low for the first cycle.
+The large DMA needed three attempts. At 25% utilization and 0.50 placement
+density it missed hold at BC by 2.8 ps, at 20% and 0.45 by 1.3 ps, and it passes
+at 20% and 0.45 with hold repaired to a 20 ps margin. The small twiddle store
+missed hold at BC by 3.3 ps on the RTL before the RAM wrapper's row select
+copies and passes on the final RTL.
 
-Seven units were laid out again after the checker and ring manager timing round
-and the DMA and sequencer fixes found by the fault tests, but before the registered
-staging write, the residue predictor's early quotient and the second split of the
-sequencer control, with the same make target. All pass, with every net routed and
-no router DRC violation. Their routed netlists were not checked for equivalence.
+Each synthesized build is proved equal to its RTL by ``make equiv`` with every
+unknown of the reference matched (small 214 s, large 767 s), and ``make gls
+flips`` runs ``param_and_multiply`` on each synthesized netlist from unknown
+values, with every control output known at the reset release, and detects one
+flip of each kind of check copy (address generator, sequencer pipeline, DMA
+burst and pack) in each netlist.
 
-=====  ==================  =======  ======  =========  ========  ========  =======  =======
-build  unit                cells    macros  area µm²   setup WC  setup BC  hold WC  hold BC
-=====  ==================  =======  ======  =========  ========  ========  =======  =======
-small  ``ond_host``         18,157       0    2,544.3    +438.4   +1243.2    +55.9    +12.4
-small  ``ond_dma``          35,407       6    6,277.2    +354.1    +980.5    +54.3    +11.1
-small  ``ond_seq``          27,606       0    3,829.1    +290.8    +991.1    +31.6     +3.2
-large  ``ond_host``         18,468       0    2,574.0    +404.0   +1207.7    +57.2    +13.0
-large  ``ond_dma``          76,605       9   12,444.9    +351.4    +969.4    +54.6     +5.2
-large  ``ond_seq``          39,392       0    5,635.6    +258.6   +1044.8    +33.1     +2.5
-large  ``ond_chk_group``    58,425       0    8,197.2    +622.2   +1094.1    +35.7     +3.7
-=====  ==================  =======  ======  =========  ========  ========  =======  =======
-
-Not done: layout and equivalence of the final RTL; layout of the whole design;
-timing simulation with extracted delays.
+Not done: layout of the whole engine at full size, and timing simulation with
+extracted delays.
