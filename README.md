@@ -5,7 +5,9 @@ signatures, written in SystemVerilog for the public-key block of a
 root-of-trust chip. It runs negacyclic multiplies, multiply-accumulates and
 number theoretic transforms over run-time primes, and it evaluates every
 polynomial at a secret root of x^n + 1 so that a result touched by a fault is
-reported instead of released.
+reported instead of released. The repository also holds the engine's first
+companion block, a first-order masked sampler, which is usable alone
+(see [Masked sampler](#masked-sampler)).
 
 ```
         AXI4-Lite                         entropy
@@ -52,18 +54,67 @@ select the configuration package.
 - STOREs staged on chip and written to memory only when the whole job has
   passed every check, so a detection before the commit leaves memory
   untouched and the job can be retried.
+- Parity over the job hand-over from the prefetch buffer to the sequencer in
+  every cycle, and checked copies of the fields a completion record needs.
+- A descriptor whose fetch fails twice gets a FETCH_FAULT record instead of
+  being fetched again without end, and a completion record whose address
+  fails its check is formed again and sent once more.
+- No AXI4 VALID is withdrawn after a detected fault: a held request waits for
+  its handshake and an accepted write burst gets all its beats, with strobes
+  low.
 - A progress watchdog, so that no single flip hangs the engine, and faults
   outside a job counted without failing the next one.
+
+## Masked sampler
+
+The masked sampler (`ond_smp_top`, file list `rtl/ond_sampler.f`, specification
+`doc/sampler.rst`) turns a hash stream, such as SHAKE256 over a seed and a
+nonce, into the secret and noise polynomials of a lattice scheme by the
+centered binomial distribution. The stream arrives as two Boolean shares and
+every coefficient leaves as two arithmetic shares mod q, so no unmasked input
+bit or output coefficient is ever held. It shares the engine's clock, reset
+style and common leaf modules and instantiates none of the engine's units.
+
+```
+  hash stream, two Boolean shares                      entropy
+        |                                                 |
+  +-----v------+   a, b bits   +-----------+   y    +-----v------+
+  |  unpacker  +-------------->+  masked   +------->+  converter |
+  | (gearbox   |   per share   |  adder    |  three | Boolean to |
+  |  per share)|               | (DOM AND) |  bits  | arithmetic |
+  +------------+               +-----^-----+        +--^------+--+
+                                     | fresh bits      | r mod q |
+                               +-----+-----------------+--+      |
+                               | uniform source, FIFOs    |      v
+                               +-----^--------------------+  output buffer
+                                     | 256 bits a cycle          |
+                               +-----+--------------------+      v
+  AXI4-Lite -> registers       | mask generator (Trivium) |  c0, c1 mod q
+                               +--------------------------+
+```
+
+- n of 256, 512 and 1,024, eta 2 and 3, any odd q from 17 to 2^31 - 1,
+  one coefficient a cycle and polynomials back to back.
+- First-order DOM AND gadgets with registered cross-domain terms, a refresh
+  before the gadget whose inputs share input bits, and a Boolean to arithmetic
+  conversion mod q with z registered before it meets share 0.
+- Four Trivium instances reseeded from the entropy port for every polynomial,
+  values uniform mod q by rejection below m*q, eight fresh bits a
+  coefficient, and FIFOs flushed on every ENABLE and zeroed when idle.
+- Short and long packets, ABORT and ENABLE with two polynomials in flight,
+  every stage's share registers zeroed as soon as they hold no coefficient.
 
 ## Running
 
 ```
-make ci          # lint, elab, test, formal, coverage and mutants: what continuous integration runs
-make lint        # Verilator -Wall and slang on both builds
-make elab        # the design read whole by the synthesis tool's checker
-make test        # unit and top-level tests, also from a random start state, and the targets
+make ci          # lint, elab, test, formal, coverage, leakage (short) and mutants:
+                 # what continuous integration runs, for the engine and the sampler
+make lint        # Verilator -Wall and slang on both builds and the sampler
+make elab        # the design read whole by the synthesis tool's checker, all three tops
+make test        # unit and top-level tests of both blocks, also from a random
+                 # start state, and the targets
 make formal      # bounded proof of the ring manager and its cover points
-make coverage    # line, branch and cover-point coverage of the tests
+make coverage    # line, branch and cover-point coverage of the engine's tests
 make mutants     # planted faults against the tests that should catch them
 make synth       # synthesis of both builds at 400 MHz, slow corner (release check)
 make pnr-all     # layout of every unit of both builds (release check)
@@ -71,8 +122,14 @@ make equiv       # each synthesized build proved equal to its RTL (release check
 make equiv-pnr   # each routed unit proved equal to its RTL (release check)
 make gls flips   # a multiply on each synthesized netlist from unknown values,
                  # and one flip of each kind of check copy in it (release checks)
-make sampler-signoff  # the masked sampler's synthesis, layout, equivalence and
-                      # netlist test (release checks)
+
+make sampler-test      # the sampler's unit and top-level tests (part of make test)
+make sampler-formal    # bounded proof of the sampler's output stream
+make sampler-coverage  # line, branch and cover-point coverage of the sampler
+make sampler-leak      # short fixed-versus-random leakage test (CI)
+make sampler-leak-full # full leakage test (outside CI)
+make sampler-signoff   # the sampler's synthesis, layout, equivalence and
+                       # netlist tests (release checks)
 ```
 
 `.ci/run` installs what the checks use and runs `make ci`. The tools behind
@@ -81,6 +138,8 @@ these targets, their versions and which one runs each step are listed in
 installation in `FLOW_HOME`.
 
 ## Measured results
+
+### Engine
 
 Cycle figures come from the top-level testbench with the memory model at a
 read latency of 10 cycles and no backpressure, measured from the doorbell
@@ -91,11 +150,14 @@ write to the last beat of the job's completion record.
 | full multiply, operands resident, n = 256 | 3,684 (small), 996 (large) | 3,678 | 984 | `make test` (target_multiply) |
 | full multiply, operands resident, n = 512 | 8,036 | 8,030 | | `make test` (target_multiply) |
 | butterflies busy in a forward NTT, n = 1,024, doorbell to record | 95% | | 95.24% (98.08% from the first lane issue) | `make test` (target_busy) |
-| flips reported, 2,000 jobs (detected / (detected + missed + hangs)) | 99% | 100% (1,044 detected, 0 missed, 956 no effect, 0 hangs) | 100% (932 detected, 0 missed, 1,068 no effect, 0 hangs) | `make test` (fault_campaign) |
+| flips reported, 2,000 jobs (detected / (detected + missed + hangs)) | 99% | 100% (1,024 detected, 0 missed, 976 no effect, 0 hangs) | 100% (896 detected, 0 missed, 1,104 no effect, 0 hangs) | `make test` (fault_campaign) |
 | detection to next job start | 200 cycles | 131 | 131 | `make test` (fault_recovery) |
 
 A detected flip counts in the campaign figure whether or not it would have
-changed the result, because the engine stops the job first.
+changed the result, because the engine stops the job first. The campaign runs
+with the bus protocol checker on, except for the 53 jobs a build whose flip
+hits a register that drives a manager port output directly, and no job broke
+the protocol.
 
 Both builds reproduce the Python vectors (galois NTT and a schoolbook
 negacyclic product) for n of 256 and 512, and of 1,024 in the large build,
@@ -105,44 +167,88 @@ random register and RAM state before reset (`make test`).
 
 | check | result | make target |
 |---|---|---|
-| line and branch coverage, both builds merged | 98.7% of lines, 98.3% of branches, 25 of 25 cover-point bins | `make coverage` |
-| ring manager proof | bounded to depth 24, passes; 8 of 8 cover points | `make formal` |
-| planted faults (30) | 28 caught, 2 waived as equivalent | `make mutants` |
-| synthesis at 400 MHz, slow corner | fails the report by 69.5 ps (small) and 102.4 ps (large); see known issues | `make synth` |
-| layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners | `make pnr-all` |
-| each routed unit equal to its RTL | proved for all 16, four with the reference's unknowns taken as don't care | `make equiv-pnr` |
-| each synthesized build equal to its RTL | proved for both | `make equiv` |
-| multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass | `make gls flips` |
+| line and branch coverage, both builds merged | 98.6% of lines, 98.1% of branches, 25 of 25 cover-point bins | `make coverage` |
+| ring manager proof | bounded to depth 24, passes; 9 of 9 cover points | `make formal` |
+| planted faults (engine rows) | 30 rows: 28 caught, 2 waived as equivalent | `make mutants` |
+| synthesis at 400 MHz, slow corner | small: no failing endpoint, worst +150.1 ps; large: fails the report by 27.8 ps at the checker's Horner lane accumulator (see known issues) | `make synth` |
+| layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners (16 of 16) | `make pnr-all` |
+| each routed unit equal to its RTL | 14 of 16 proved with every unknown of the reference matched; the two DMA units had not finished (see known issues) | `make equiv-pnr` |
+| each synthesized build equal to its RTL | proved for both, every unknown of the reference matched | `make equiv` |
+| multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass in both builds, control outputs known at the reset release | `make gls flips` |
 
-The layout, equivalence and netlist results were measured on the RTL before
-the last fixes of the DMA, the sequencer and the residue predictor (see
-known issues). The large build's butterfly array and checker were laid out
-at reduced size (one lane, one lane group), and its DMA and scratchpad,
-which are over 40,000 cells, were laid out whole. The per-unit figures are in
-`doc/synthesis.rst`, and the verification figures in `doc/verification.rst`.
+Every figure above is of the RTL as it stands. The large build's butterfly
+array and checker are laid out at reduced size (one lane, one lane group),
+and its DMA and scratchpad, which are over 40,000 cells, are laid out whole.
+The per-unit figures are in `doc/synthesis.rst`, and the verification
+figures in `doc/verification.rst`.
 
-`.ci/run` on a fresh clone with an empty HOME took 30 minutes on 8 cores,
-while other test runs shared the machine.
+### Masked sampler
+
+| target or check | bound | result | make target |
+|---|---|---|---|
+| S1: cycles from one first input beat to the next, back to back, n of 256, 512 and 1,024, eta 2 and 3, q of 17, 3,329 and 2^31 - 1 | n + 32 | n in every case | `make sampler-test` (target_s1) |
+| S2: largest abs(t), fixed versus random, register bits and Hamming distances (a) and glitch-extended probes (b), short run, 6,000 traces | 4.5 | no point over 4.5 in both halves (largest 3.10 in both halves; 5.90 in one set) | `make sampler-leak` |
+| S2: the same, full run, three configurations of 20,000 traces | 4.5 | no point over 4.5 in both halves (largest 3.57 in both halves; 5.36 in one set), on the converter before its adders moved onto the common prefix adder, with the same registers | `make sampler-leak-full` |
+| S3: synthesis at 400 MHz, slow corner | no failing endpoint | worst +191.2 ps | `make sampler-synth` |
+| S3: layout of the whole block | routed, no DRC, no negative slack | 41,621 nets routed, 0 DRC; setup +615.9 ps (WC), hold +4.9 ps (BC) | `make sampler-pnr` |
+| S3: synthesized and routed netlists equal to the RTL | proved | both proved, every unknown matched | `make sampler-equiv` |
+| S3: a top-level test on the synthesized and routed netlists from unknown values | pass | vectors passes on both, control outputs known | `make sampler-gls sampler-gls-pnr` |
+| each output share alone uniform mod q, chi-square at 0.001 | 39.25 (q = 17), 144.57 (q = 97) | 16.16 and 17.17 (q = 17), 76.18 and 82.25 (q = 97) | `make sampler-test` (share_stats) |
+| line and branch coverage of the sampler | 90% | 99.3% of lines, 98.6% of branches, 19 of 19 cover-point bins | `make sampler-coverage` |
+| output stream proof at n = 16 | bounded | passes to depth 55 (counts) and 54 (data) | `make sampler-formal` |
+| planted faults: ten one-line faults and six deliberate masking bugs | | ten one-line faults: 9 caught, 1 waived as equivalent; masking bugs: 4 caught by the short leakage run, 1 (M36) only by the full run, 1 (M39) not caught (see known issues) | `make mutants` |
+
+The sampler's tests reproduce the Python SHAKE256 vectors for every n, eta
+and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
+
+`.ci/run` on a fresh clone with an empty HOME was timed in parts on this RTL while other runs shared the machine: installation, lint, elab, test and the ring proof took 25 minutes and the engine's coverage 18 minutes on 8 cores. The whole run was not timed on a quiet machine.
 
 ## Known issues
 
-- Timing: the synthesis timing report does not meet 400 MHz in either build
-  after two rounds of RTL timing fixes. The last runs on the final RTL fail
-  by 69.5 ps (small, ring manager completion claim) and 102.4 ps (large,
-  checker Horner add); the best figures were +142.7 ps (small) and −6.7 ps
-  (large). The failing endpoints move between units from one run to the
-  next on unchanged RTL, and the layout estimate and every unit's layout
-  meet the clock. `doc/synthesis.rst` has the figures.
-- Layout and equivalence are of the RTL before the last fixes: the DMA's
-  read-back of staging and its registered staging write, the sequencer's
-  registered load residue and commit start, and the predictor's early
-  quotient. They have not been run again on the final RTL.
+- Timing: the synthesis report of the large build misses 400 MHz by 27.8 ps
+  at one loop, the checker's Horner lane accumulator (`lane_acc_q` and the
+  `sum_o` it loads), in the last three runs (`make synth-large`). The best
+  figure of this round was +87.0 ps, on the RTL before the last ring manager
+  and sequencer fix. The small build meets it with every endpoint at 150 ps
+  or more (`make synth-small`, +150.1 ps). The layout of every unit, the
+  large lane group included, meets the clock at both corners, and no timing
+  exception was added. `doc/synthesis.rst` has the figures and the fix we see.
+- Release 1.0 is not tagged, because of the timing miss above and because
+  the equivalence proofs of the two routed DMA units had not finished: with
+  every unknown matched they were still searching after 32 minutes of a
+  90-minute budget when the release was checked (`make equiv-pnr`).
+- A job whose hand-over held a flipped descriptor word fails with FAULT and,
+  on a ring with RETRY, its retry fails the same way, because the descriptor
+  words are held once. The job is never run from the flipped word.
+- The DMA's write side keeps one open record, so the ring manager issues
+  completion records one at a time.
+- A completion record whose address check fires while the next job runs may
+  be charged to that job instead of `IDLE_FAULT_COUNT`. No test covers it.
 - Single ECC errors are corrected and counted but not written back, so two
   upsets in one long-lived word become a double error.
 - The ring proof is bounded (depth 24) at two rings and small index widths;
   the unbounded run did not finish.
-- After a DMA count disagreement the DMA withdraws a VALID still held when
-  it restarts its counts, which the AXI4 protocol does not allow; this
-  follows only a detected fault.
+- Masked sampler, formal: the output stream proof (`make sampler-formal`, n =
+  16) is bounded at depths 55 and 54, before any polynomial reaches its beat n
+  (cycle 67) and before two polynomials are in flight (cycle 57). Those cases
+  are checked by the same properties in simulation only.
+- Masked sampler, leakage: a point fails when abs(t) exceeds 4.5 in both
+  halves of the traces. The largest single-set figures of the short run, over
+  millions of tests, are above 4.5 (5.90 on a register bit of the mask generator's state, 5.06 on a probe pair); `doc/sampler.rst` gives the
+  reasoning. The register file, the mask generator and the uniform source get
+  no glitch-extended probe of their own.
+- Masked sampler, deliberate test bugs: two instances on one IV (M36) are
+  caught by the full leakage run's q = 17 configuration (abs(t) 26.0 in both
+  halves, a run made by hand on a copy), not by the short run that the mutant
+  table uses. The refresh removed (M39) is not caught, and by our reading of
+  the RTL it gives no first-order leak; this leaves the plan's review finding
+  M2 on that refresh open.
+- Masked sampler layout: hold at the fast corner is +4.9 ps with 71 ps of
+  clock skew, against the 25 ps hold uncertainty that the engine's units
+  justify (`make sampler-pnr`).
+- The second companion block, the fault-checked elliptic-curve engine, is not
+  built yet.
+- `.ci/run` takes well over the half hour aimed at (its parts above, plus the
+  sampler's proof, leakage run and coverage and the mutant runs).
 - Test runs that fail today are listed, with their reasons, in
   `dv/known_issues.txt` (none at present).
