@@ -196,7 +196,7 @@ figures in `doc/verification.rst`.
 | each output share alone uniform mod q, chi-square at 0.001 | 39.25 (q = 17), 144.57 (q = 97) | 16.16 and 17.17 (q = 17), 76.18 and 82.25 (q = 97) | `make sampler-test` (share_stats) |
 | line and branch coverage of the sampler | 90% | 99.3% of lines, 98.6% of branches, 19 of 19 cover-point bins | `make sampler-coverage` |
 | output stream proof at n = 16 | bounded | passes to depth 55 (counts) and 54 (data) | `make sampler-formal` |
-| planted faults: ten one-line faults and six deliberate masking bugs | | ten one-line faults: 9 caught, 1 waived as equivalent; masking bugs: 4 caught by the short leakage run, 1 (M36) only by the full run, 1 (M39) not caught (see known issues) | `make mutants` |
+| planted faults: ten one-line faults and six deliberate masking bugs | | ten one-line faults: 9 caught, 1 waived as equivalent; masking bugs: 4 caught by the short leakage run (M35 and M38 on this RTL, M37 and M40 on the RTL before the converter's adders moved to the common leaf), 1 (M36) only by the full run, 1 (M39) not caught (see known issues) | `make mutants` |
 
 The sampler's tests reproduce the Python SHAKE256 vectors for every n, eta
 and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
