@@ -54,17 +54,12 @@ RANDOM_START_UNITS := dma:tb_dma:ond_dma \
 
 all: lint test elab
 
-# What continuous integration runs
+# What continuous integration runs. After lint and elaboration the checks run
+# side by side, because the proofs and the mutant runner are long single jobs
+# that would otherwise leave most cores idle.
 ci: tools-present
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) formal
-	$(MAKE) sampler-formal
-	$(MAKE) sampler-leak
-	$(MAKE) coverage
-	$(MAKE) sampler-coverage
-	$(MAKE) mutants
+	$(MAKE) lint elab
+	$(MAKE) test formal sampler-formal sampler-leak coverage sampler-coverage mutants
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS)) sampler-lint
@@ -387,9 +382,11 @@ mutants:
 
 # FORMAL
 # Bounded proof of the ring manager (depth in ring.sby) and its cover points
-formal:
-	sby -f -d $(BUILD_DIR)/formal/ring_bmc formal/ring/ring.sby bmc
-	sby -f -d $(BUILD_DIR)/formal/ring_cover formal/ring/ring.sby cover
+.PHONY: formal-ring-bmc formal-ring-cover
+formal: formal-ring-bmc formal-ring-cover
+
+formal-ring-bmc formal-ring-cover: formal-ring-%:
+	sby -f -d $(BUILD_DIR)/formal/ring_$* formal/ring/ring.sby $*
 
 # NETLIST CHECKS
 # Release checks of the synthesized netlists and the routed units, outside

@@ -21,16 +21,23 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).parent
 WORK = ROOT / "build" / "mutants"
 BUILD = "large"
-TIME_LIMIT = 600
+# Wall-clock limits, far above a row's run time, because the rows share the
+# machine with the other checks of continuous integration. A hang is caught
+# by the testbench's cycle watchdog long before.
+TIME_LIMIT = 1800
 # A leakage row builds its own model and netlist probes and runs thousands of
 # traces, so it gets longer before its wall clock counts as a time-out.
-TARGET_TIME_LIMIT = 1800
-# At most two leakage rows build their models at once, because each compile
-# of the fully public model takes gigabytes.
+TARGET_TIME_LIMIT = 2700
+# At most two leakage rows run at once, so that their long trace runs leave
+# the other workers their cores.
 TARGET_SLOTS = threading.Semaphore(2)
 # Each copy's make runs on its own, outside the jobserver of a calling make.
+# A copy has no build folder, so a relative interpreter path given to the
+# calling make would name nothing there: the copy gets this interpreter's
+# absolute path instead.
 CHILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+CHILD_ENV["PYTHON"] = os.path.abspath(sys.executable)
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 
 # Tests that are make targets of their own, with the lines that tell a failed
@@ -52,6 +59,12 @@ def listed(name):
             key, _, reason = line.partition(" ")
             entries[key] = reason.strip()
     return entries
+
+
+def last_lines(text, count=3):
+    """The last lines a failed build printed, on one line, for the verdict."""
+    lines = [line.strip() for line in text.splitlines() if line.strip()]
+    return " | ".join(lines[-count:]) if lines else "nothing printed"
 
 
 def run(row):
@@ -97,10 +110,11 @@ def run(row):
         kind, _, name = row["test"].partition("_")
         log = f"build/test/{BUILD}/{kind}_{name}.log"
     try:
-        subprocess.run(["make", "-C", str(copy), log], capture_output=True, timeout=TIME_LIMIT,
-                       env=CHILD_ENV)
+        result = subprocess.run(["make", "-C", str(copy), log], capture_output=True, text=True,
+                                timeout=TIME_LIMIT, env=CHILD_ENV)
     except subprocess.TimeoutExpired:
         return "time-out"
+    (copy / "make.log").write_text(result.stdout + result.stderr)
     text = (copy / log).read_text(errors="replace") if (copy / log).exists() else ""
     code = (copy / (log + ".rc")).read_text().strip() if (copy / (log + ".rc")).exists() else ""
     counts = COUNT.findall(text)
@@ -110,7 +124,7 @@ def run(row):
         return "killed"
     if code == "0" and counts:
         return "survived"
-    return "build error"
+    return "build error: " + last_lines(result.stdout + result.stderr)
 
 
 def run_target(copy, target):
@@ -121,13 +135,14 @@ def run_target(copy, target):
     except subprocess.TimeoutExpired:
         return "time-out"
     text = result.stdout + result.stderr
+    (copy / f"{target}.log").write_text(text)
     failed, passed = TARGETS[target]
     if failed.search(text):
         figures = "; ".join(f"{part} |t| {whole}, both halves {both}" for part, whole, both in LARGEST.findall(text))
         return "killed" + (f" ({figures})" if figures else "")
     if result.returncode == 0 and (passed is None or passed.search(text)):
         return "survived"
-    return "build error"
+    return "build error: " + last_lines(text)
 
 
 def main():
