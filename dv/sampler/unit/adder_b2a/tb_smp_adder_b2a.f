@@ -2,4 +2,5 @@
 -F ../../../../rtl/ond_sampler.f
 ../../../../rtl/cfg/small/ond_cfg_pkg.sv
 ../../../tb/ond_tb_pkg.sv
+-F ../common/ond_smp_unit.f
 tb_smp_adder_b2a.sv

@@ -1,13 +1,19 @@
 // Unit testbench of the masked adder followed by the converter
 module tb_smp_adder_b2a;
-  import ond_tb_pkg::*;
+  import ond_tb_pkg::ond_tb_rng;
+  import ond_tb_pkg::seed_of;
   import ond_smp_pkg::*;
+  import ond_smp_unit_pkg::*;
 
-  localparam int unsigned HalfPeriod = 5;
   localparam int unsigned FlushCycles = 64;
+  localparam int unsigned TimeoutCycles = 400_000;
+
+  // BENCH
+  ond_smp_unit_if #(.TimeoutCycles(TimeoutCycles)) bench ();
 
   logic clk;
-  logic rst_n;
+  assign clk = bench.clk;
+
   logic advance;
   logic flush;
   smp_cfg_t cfg;
@@ -26,7 +32,7 @@ module tb_smp_adder_b2a;
   // DUT
   ond_smp_popcount u_popcount (
       .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .rst_ni   (bench.rst_n),
       .advance_i(advance),
       .flush_i  (flush),
       .ctrl_i   (ctrl_in),
@@ -40,7 +46,7 @@ module tb_smp_adder_b2a;
 
   ond_smp_b2a u_b2a (
       .clk_i    (clk),
-      .rst_ni   (rst_n),
+      .rst_ni   (bench.rst_n),
       .advance_i(advance),
       .flush_i  (flush),
       .cfg_i    (cfg),
@@ -52,9 +58,6 @@ module tb_smp_adder_b2a;
       .c0_o     (c0),
       .c1_o     (c1)
   );
-
-  initial clk = 1'b0;
-  always #HalfPeriod clk = ~clk;
 
   // EXPECTED VALUES
   typedef struct {
@@ -74,16 +77,6 @@ module tb_smp_adder_b2a;
 
   function automatic int unsigned ones(logic [GroupBits-1:0] bits);
     return int'(bits[0]) + int'(bits[1]) + int'(bits[2]);
-  endfunction
-
-  function automatic smp_cfg_t make_cfg(u64_t modulus);
-    smp_cfg_t value;
-    int unsigned k = bit_length(modulus);
-    value   = '0;
-    value.q = coef_t'(modulus);
-    value.k = 5'(k);
-    value.m = 3'((u64_t'(1) << (k + 2)) / modulus);
-    return value;
   endfunction
 
   // One cycle: offer a group or a bubble, advance or hold, and check what leaves
@@ -113,33 +106,33 @@ module tb_smp_adder_b2a;
     end
     if (advance && ctrl_out.valid) begin
       if (expected.size() == 0) begin
-        ond_tb_report::check(0, "coefficient out with none taken");
+        check(0, "coefficient out with none taken");
       end else begin
         expect_t entry = expected.pop_front();
-        ond_tb_report::check(u64_t'(c0) < q && u64_t'(c1) < q, $sformatf(
-                             "q %0d: share out of range (%0d, %0d)", q, c0, c1));
-        ond_tb_report::check((u64_t'(c0) + u64_t'(c1)) % q == entry.value, $sformatf(
-                             "q %0d: %0d + %0d gives %0d, expected %0d",
-                             q,
-                             c0,
-                             c1,
-                             (u64_t'(c0) + u64_t'(c1)) % q,
-                             entry.value
-                             ));
+        check(u64_t'(c0) < q && u64_t'(c1) < q, $sformatf(
+              "q %0d: share out of range (%0d, %0d)", q, c0, c1));
+        check((u64_t'(c0) + u64_t'(c1)) % q == entry.value, $sformatf(
+              "q %0d: %0d + %0d gives %0d, expected %0d",
+              q,
+              c0,
+              c1,
+              (u64_t'(c0) + u64_t'(c1)) % q,
+              entry.value
+              ));
         if (entry.ctrl.zero) begin
-          ond_tb_report::check(c0 == '0 && c1 == '0, $sformatf(
-                               "q %0d: zero beat with shares %0d, %0d", q, c0, c1));
+          check(c0 == '0 && c1 == '0, $sformatf("q %0d: zero beat with shares %0d, %0d", q, c0, c1
+                ));
           zero_beats++;
         end
-        ond_tb_report::check(ctrl_out == entry.ctrl, $sformatf(
-                             "q %0d: control %p, expected %p", q, ctrl_out, entry.ctrl));
+        check(ctrl_out == entry.ctrl, $sformatf(
+              "q %0d: control %p, expected %p", q, ctrl_out, entry.ctrl));
         compared++;
       end
     end
     // an empty stage holds zero shares
     if (!ctrl_out.valid) begin
-      ond_tb_report::check(c0 == '0 && c1 == '0, $sformatf(
-                           "q %0d: shares %0d, %0d left with no valid coefficient", q, c0, c1));
+      check(c0 == '0 && c1 == '0, $sformatf(
+            "q %0d: shares %0d, %0d left with no valid coefficient", q, c0, c1));
     end
   endtask
 
@@ -157,8 +150,8 @@ module tb_smp_adder_b2a;
 
   task automatic drain();
     repeat (FlushCycles) step(0, '0, '0, 0);
-    ond_tb_report::check(expected.size() == 0, $sformatf(
-                         "q %0d: %0d coefficients never left", q, expected.size()));
+    check(expected.size() == 0, $sformatf("q %0d: %0d coefficients never left", q, expected.size()
+          ));
     expected.delete();
   endtask
 
@@ -209,7 +202,6 @@ module tb_smp_adder_b2a;
     u64_t seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed_of("adder_b2a", seed));
-    rst_n = 1'b1;
     advance = 1'b0;
     flush = 1'b0;
     ctrl_in = '0;
@@ -219,9 +211,8 @@ module tb_smp_adder_b2a;
     r = '0;
     cfg = make_cfg(17);
     q = 17;
-    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    bench.release_reset();
     @(posedge clk);
 
     run_modulus(17, 0);
@@ -233,22 +224,12 @@ module tb_smp_adder_b2a;
     repeat (4) run_modulus((u64_t'(1) << 20) + (rng.below(u64_t'(1) << 30) | 1), 25);
 
     foreach (seen_sum[y]) begin
-      ond_tb_report::check(seen_sum[y] != 0, $sformatf("y = %0d never reached", y));
+      check(seen_sum[y] != 0, $sformatf("y = %0d never reached", y));
     end
     $display("INFO: %0d coefficients taken, %0d compared, %0d flushes, %0d zero beats", taken,
              compared, flushes, zero_beats);
-    ond_tb_report::check(flushes != 0 && zero_beats != 0, "no flush or no zero beat applied");
-    ond_tb_report::summary();
-    if (ond_tb_report::failed != 0) $fatal(1, "adder and converter test failed");
-    $finish;
-  end
-
-  // WATCHDOG
-  initial begin
-    #(HalfPeriod * 2 * 400_000);
-    ond_tb_report::check(0, "watchdog");
-    ond_tb_report::summary();
-    $fatal(1, "adder and converter test timed out");
+    check(flushes != 0 && zero_beats != 0, "no flush or no zero beat applied");
+    finish("adder and converter test");
   end
 
 endmodule

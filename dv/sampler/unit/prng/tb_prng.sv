@@ -1,6 +1,7 @@
 // Unit test of the mask generator against the Python Trivium model
 module tb_prng;
   import ond_smp_pkg::*;
+  import ond_smp_unit_pkg::*;
 
   localparam int unsigned NumCases = 8;
   localparam int unsigned CyclesPerCase = 8;
@@ -12,33 +13,11 @@ module tb_prng;
   // first eight keystream bytes of eSTREAM Trivium set 1, vector 0, as a word
   localparam logic [63:0] PublishedSet1Vector0 = 64'h9C7A_0D73_FF86_EB38;
 
-  // CLOCK, RESET AND COUNTERS
+  // BENCH
+  ond_smp_unit_if #(.TimeoutCycles(TimeoutCycles)) bench ();
+
   logic clk;
-  logic rst_n;
-  int   passed;
-  int   failed;
-  int   cycle;
-
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  initial begin
-    repeat (TimeoutCycles) @(posedge clk);
-    $fatal(1, "timeout after %0d cycles", TimeoutCycles);
-  end
-
-  function automatic void check(bit condition, string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 30) begin
-        $display("FAIL %s (cycle %0d)", what, cycle);
-      end
-    end
-  endfunction
+  assign clk = bench.clk;
 
   // DEVICE UNDER TEST
   logic                    clear;
@@ -52,7 +31,7 @@ module tb_prng;
 
   ond_smp_prng dut (
       .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .rst_ni         (bench.rst_n),
       .clear_i        (clear),
       .reseed_i       (reseed),
       .entropy_valid_i(entropy_valid),
@@ -157,7 +136,6 @@ module tb_prng;
     check(!$isunknown(streams[NumCases*CyclesPerCase-1]), "stream file read in full");
     check(streams[0][63:0] === PublishedSet1Vector0, "model file holds the published vector");
 
-    rst_n = 1'b0;
     clear = 1'b0;
     reseed = 1'b0;
     entropy_gaps = 1'b0;
@@ -167,8 +145,7 @@ module tb_prng;
     check(!entropy_ready && !stream_valid, "no ready or valid in reset");
     check(entropy_taken == 0, "no entropy word taken in reset");
     entropy_queue.delete();
-    @(negedge clk);
-    rst_n = 1'b1;
+    bench.release_reset();
 
     // published vectors, one seed after another
     offer_seed(0);
@@ -267,24 +244,18 @@ module tb_prng;
     pulse_reseed();
     wait_stream(100, waited);
     repeat (2) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b0;
+    bench.assert_reset();
     offer_seed(4);
     repeat (2) @(posedge clk);
     check(!stream_valid && !entropy_ready, "reset stops the stream and the port");
-    @(negedge clk);
-    rst_n = 1'b1;
+    bench.release_reset();
     @(posedge clk);
     check(!stream_valid, "no stream in the first cycle after reset");
     wait (entropy_queue.size() == 0);
     pulse_reseed();
     collect(4, "case 4 after reset");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $error("prng unit test failed");
-    end
-    $finish;
+    finish("prng unit test");
   end
 
 endmodule

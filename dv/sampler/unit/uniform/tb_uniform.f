@@ -4,4 +4,5 @@
 ../../../../rtl/sampler/ond_smp_trivium.sv
 ../../../../rtl/sampler/ond_smp_prng.sv
 ../../../../rtl/sampler/ond_smp_uniform.sv
+-F ../common/ond_smp_unit.f
 tb_uniform.sv

@@ -1,6 +1,7 @@
 // Unit test of the uniform source fed by the mask generator
 module tb_uniform;
   import ond_smp_pkg::*;
+  import ond_smp_unit_pkg::*;
 
   localparam int unsigned Depth = 16;
   localparam int unsigned NumSlots = NumLanes * CandidatesPerLane;
@@ -10,35 +11,13 @@ module tb_uniform;
   localparam int unsigned TimeoutCycles = 2000000;
   localparam int unsigned ChiSquareSamples = 20000;
 
-  typedef longint unsigned u64_t;
+  // BENCH
+  ond_smp_unit_if #(.TimeoutCycles(TimeoutCycles)) bench ();
 
-  // CLOCK, RESET AND COUNTERS
   logic clk;
   logic rst_n;
-  int   passed;
-  int   failed;
-  int   cycle;
-
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  initial begin
-    repeat (TimeoutCycles) @(posedge clk);
-    $fatal(1, "timeout after %0d cycles", TimeoutCycles);
-  end
-
-  function automatic void check(bit condition, string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 30) begin
-        $display("FAIL %s (cycle %0d)", what, cycle);
-      end
-    end
-  endfunction
+  assign clk   = bench.clk;
+  assign rst_n = bench.rst_n;
 
   // DEVICE UNDER TEST
   logic                        prng_clear;
@@ -98,22 +77,6 @@ module tb_uniform;
     entropy_valid <= !entropy_gaps || ($urandom_range(3) == 0);
     entropy_data  <= $urandom;
   end
-
-  // CONFIGURATION
-  function automatic smp_cfg_t make_cfg(int unsigned q, bit eta3, int unsigned log_n);
-    smp_cfg_t value;
-    int unsigned k;
-    k = 0;
-    while ((u64_t'(1) << k) <= u64_t'(q)) begin
-      k++;
-    end
-    value.eta3 = eta3;
-    value.log_n = 2'(log_n - MinLogN);
-    value.q = coef_t'(q);
-    value.k = 5'(k);
-    value.m = 3'((u64_t'(1) << (k + 2)) / u64_t'(q));
-    return value;
-  endfunction
 
   // REFERENCE MODEL
   // Mirrors the FIFOs cycle by cycle: a candidate taken at one edge is
@@ -362,7 +325,6 @@ module tb_uniform;
   int unsigned moduli[] = '{17, 27, 97, 3329, 8380417, 1073741825, 1717986919, 2147483647};
 
   initial begin
-    rst_n = 1'b0;
     prng_clear = 1'b1;
     reseed = 1'b0;
     flush = 1'b0;
@@ -374,8 +336,7 @@ module tb_uniform;
     cfg = make_cfg(3329, 1'b0, 8);
     repeat (3) @(posedge clk);
     check(!stream_ready && r_valid == '0 && !fresh_valid && !filled, "outputs low in reset");
-    @(negedge clk);
-    rst_n = 1'b1;
+    bench.release_reset();
     @(posedge clk);
     check(r_valid == '0 && !fresh_valid && !filled, "nothing held after reset");
 
@@ -441,21 +402,16 @@ module tb_uniform;
 
     // reset in mid-stream, then an access in the first cycle after it
     pop_gaps = 1'b0;
-    repeat (20) @(negedge clk);
-    rst_n = 1'b0;
+    repeat (19) @(negedge clk);
+    bench.assert_reset();
     @(posedge clk);
     #1;
     check(r_valid == '0 && !fresh_valid && !filled && !stream_ready, "reset in mid-stream");
-    @(negedge clk);
-    rst_n = 1'b1;
+    bench.release_reset();
     start(3329);
     run_polynomials(3329, 256, 2);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $error("uniform unit test failed");
-    end
-    $finish;
+    finish("uniform unit test");
   end
 
 endmodule
