@@ -142,39 +142,8 @@ top: $(TOP_LOGS)
 start: $(START_LOGS)
 	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(START_LOGS)
 
-# SAMPLER UNITS
-# unit:testbench:module, each run plainly and from random register contents
-SAMPLER_UNIT_TESTS := prng:tb_prng:ond_smp_prng \
-                      uniform:tb_uniform:ond_smp_uniform \
-                      regs:tb_regs:ond_smp_regs
-SAMPLER_START      := ember:4711
-
-define sampler_unit_rule
-$(TEST_DIR)/sampler/unit_$(1).log: FORCE
-	@mkdir -p $$(dir $$@)
-	@echo "run sampler unit $(1)"
-	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) > $$@ 2>&1; \
-	  echo $$$$? > $$@.rc
-$(TEST_DIR)/sampler/unit_$(1).$(word 1,$(subst :, ,$(SAMPLER_START))).log: FORCE
-	@mkdir -p $$(dir $$@)
-	@echo "run sampler unit $(1) (random start $(word 1,$(subst :, ,$(SAMPLER_START))))"
-	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) \
-	  $(SIM_RANDOM)$(word 2,$(subst :, ,$(SAMPLER_START))) $(SIM_RANDOM_SCOPE) $(3) > $$@ 2>&1; \
-	  echo $$$$? > $$@.rc
-SAMPLER_UNIT_LOGS += $(TEST_DIR)/sampler/unit_$(1).log \
-                     $(TEST_DIR)/sampler/unit_$(1).$(word 1,$(subst :, ,$(SAMPLER_START))).log
-endef
-
-sampler_field = $(word $(1),$(subst :, ,$(2)))
-$(foreach triple,$(SAMPLER_UNIT_TESTS),$(eval $(call sampler_unit_rule,$(call sampler_field,1,$(triple)),$(call sampler_field,2,$(triple)),$(call sampler_field,3,$(triple)))))
-
-.PHONY: sampler-unit
-sampler-unit: $(SAMPLER_UNIT_LOGS)
-	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(SAMPLER_UNIT_LOGS)
-
-test: $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) $(SAMPLER_UNIT_LOGS) vectors sampler-test
-	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) \
-	  $(SAMPLER_UNIT_LOGS)
+test: $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS) vectors sampler-test
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(UNIT_LOGS) $(TOP_LOGS) $(START_LOGS)
 
 # The committed vector files must match what their generators write. The
 # sampler's stream vectors have a folder and a rule of their own.
@@ -587,13 +556,10 @@ SMP_TESTS    := model_selftest registers vectors back_to_back target_s1 short_pa
                 long_packet abort_in_flight abort_edges enable_clear_in_flight config_errors \
                 config_refused modulus_change eta_change entropy_stall reset_traffic \
                 share_stats random_traffic
-# unit:testbench top
-SMP_UNIT_TESTS := adder_b2a:tb_smp_adder_b2a
 
 # Random start: every sampler test once more from random register contents of
-# the whole block (name:seed), the unit test from random contents of the converter
+# the whole block (name:seed)
 SMP_RANDOM_START := flint:27182
-SMP_START_UNIT   := ond_smp_b2a
 
 smp_start_name = $(word 1,$(subst :, ,$(SMP_RANDOM_START)))
 smp_start_seed = $(word 2,$(subst :, ,$(SMP_RANDOM_START)))
@@ -611,26 +577,38 @@ $(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log: FORCE
 SMP_LOGS += $(SMP_TEST_DIR)/top_$(1).log $(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log
 endef
 
+# A unit bench runs once more from random contents of one module. Arguments:
+# folder, bench top, that module, log path without .log, start name, start seed.
 define smp_unit_rule
-$(SMP_TEST_DIR)/unit_$(2).log: FORCE
+$(4).log: FORCE
 	@mkdir -p $$(dir $$@)
 	@echo "run sampler unit $(1)"
 	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) +seed=$(SEED) > $$@ 2>&1; echo $$$$? > $$@.rc
-$(SMP_TEST_DIR)/unit_$(2).$(smp_start_name).log: FORCE
+$(4).$(5).log: FORCE
 	@mkdir -p $$(dir $$@)
-	@echo "run sampler unit $(1) (random start $(smp_start_name))"
+	@echo "run sampler unit $(1) (random start $(5))"
 	@$(SIM) -F dv/sampler/unit/$(1)/$(2).f $(SIM_TOP) $(2) $(SIM_SEED) $(SEED) +seed=$(SEED) \
-	  $(SIM_RANDOM)$(smp_start_seed) $(SIM_RANDOM_SCOPE) $(SMP_START_UNIT) > $$@ 2>&1; echo $$$$? > $$@.rc
-SMP_LOGS += $(SMP_TEST_DIR)/unit_$(2).log $(SMP_TEST_DIR)/unit_$(2).$(smp_start_name).log
+	  $(SIM_RANDOM)$(6) $(SIM_RANDOM_SCOPE) $(3) > $$@ 2>&1; echo $$$$? > $$@.rc
+SMP_UNIT_LOGS += $(4).log $(4).$(5).log
 endef
 
 $(foreach test,$(SMP_TESTS),$(eval $(call smp_test_rule,$(test))))
-$(foreach pair,$(SMP_UNIT_TESTS),\
-  $(eval $(call smp_unit_rule,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))
 
-.PHONY: sampler-test sampler-vectors sampler-coverage
-sampler-test: $(SMP_LOGS) sampler-vectors
-	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(SMP_LOGS)
+# The converter's bench logs beside the block's tests and starts from the
+# block's seed. The mask generator, uniform source and register benches log
+# under the engine's test folder, where the mutant runs read them, and start
+# from seed ember.
+$(eval $(call smp_unit_rule,adder_b2a,tb_smp_adder_b2a,ond_smp_b2a,\
+  $(SMP_TEST_DIR)/unit_tb_smp_adder_b2a,$(smp_start_name),$(smp_start_seed)))
+$(foreach unit,prng uniform regs,\
+  $(eval $(call smp_unit_rule,$(unit),tb_$(unit),ond_smp_$(unit),$(TEST_DIR)/sampler/unit_$(unit),ember,4711)))
+
+.PHONY: sampler-test sampler-unit sampler-vectors sampler-coverage
+sampler-test: $(SMP_LOGS) $(SMP_UNIT_LOGS) sampler-vectors
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(SMP_LOGS) $(SMP_UNIT_LOGS)
+
+sampler-unit: $(SMP_UNIT_LOGS)
+	@$(PYTHON) dv/scripts/summarize.py dv/known_issues.txt $(SMP_UNIT_LOGS)
 
 # The committed sampler vectors must match what their generator writes
 sampler-vectors:
