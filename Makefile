@@ -552,6 +552,8 @@ sampler-smoke:
 SMP_DIR      := $(BUILD_DIR)/sampler
 SMP_TEST_DIR := $(SMP_DIR)/test
 SMP_TB       := dv/sampler/tb/tb_smp.f
+# reduced_n runs on a block built with n from 8, and only there
+SMP_REDUCED_TB := dv/sampler/tb/tb_smp_reduced.f
 SMP_TESTS    := model_selftest registers vectors back_to_back target_s1 short_packet \
                 long_packet abort_in_flight abort_edges enable_clear_in_flight config_errors \
                 config_refused modulus_change eta_change entropy_stall reset_traffic \
@@ -564,15 +566,16 @@ SMP_RANDOM_START := flint:27182
 smp_start_name = $(word 1,$(subst :, ,$(SMP_RANDOM_START)))
 smp_start_seed = $(word 2,$(subst :, ,$(SMP_RANDOM_START)))
 
+# Arguments: test, bench file list, bench top
 define smp_test_rule
 $(SMP_TEST_DIR)/top_$(1).log: FORCE
 	@mkdir -p $$(dir $$@)
 	@echo "run sampler $(1)"
-	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) +seed=$(SEED) +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
+	@$(SIM) -F $(2) $(SIM_TOP) $(3) $(SIM_SEED) $(SEED) +seed=$(SEED) +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
 $(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log: FORCE
 	@mkdir -p $$(dir $$@)
 	@echo "run sampler $(1) (random start $(smp_start_name))"
-	@$(SIM) -F $(SMP_TB) $(SIM_TOP) tb_smp $(SIM_SEED) $(SEED) +seed=$(SEED) \
+	@$(SIM) -F $(2) $(SIM_TOP) $(3) $(SIM_SEED) $(SEED) +seed=$(SEED) \
 	  $(SIM_RANDOM)$(smp_start_seed) $(SIM_RANDOM_SCOPE) ond_smp_top +test=$(1) > $$@ 2>&1; echo $$$$? > $$@.rc
 SMP_LOGS += $(SMP_TEST_DIR)/top_$(1).log $(SMP_TEST_DIR)/top_$(1).$(smp_start_name).log
 endef
@@ -592,7 +595,8 @@ $(4).$(5).log: FORCE
 SMP_UNIT_LOGS += $(4).log $(4).$(5).log
 endef
 
-$(foreach test,$(SMP_TESTS),$(eval $(call smp_test_rule,$(test))))
+$(foreach test,$(SMP_TESTS),$(eval $(call smp_test_rule,$(test),$(SMP_TB),tb_smp)))
+$(eval $(call smp_test_rule,reduced_n,$(SMP_REDUCED_TB),tb_smp_reduced))
 
 # The converter's bench logs beside the block's tests and starts from the
 # block's seed. The mask generator, uniform source and register benches log

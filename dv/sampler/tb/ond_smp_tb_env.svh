@@ -379,6 +379,7 @@ class smp_env;
       "vectors": test_vectors();
       "back_to_back": test_back_to_back();
       "target_s1": test_target_s1();
+      "reduced_n": test_reduced_n();
       "short_packet": test_short_packet();
       "long_packet": test_long_packet();
       "abort_in_flight": test_abort_in_flight();

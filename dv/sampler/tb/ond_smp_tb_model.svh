@@ -1,5 +1,9 @@
 // PARAMETERS
+// log_n is the CONFIG field. A block built with MinLogDim below 8, as the
+// formal proofs build it, has n = 2^(log_n - 8 + min_log_dim).
 class smp_params;
+  static int unsigned min_log_dim = ond_smp_pkg::MinLogN;
+
   int unsigned log_n;
   int unsigned n;
   int unsigned eta;
@@ -7,13 +11,14 @@ class smp_params;
 
   function new(int unsigned log_n = 8, int unsigned eta = 2, u64_t q = 3329);
     this.log_n = log_n;
-    this.n = 1 << log_n;
+    this.n = 1 << (log_n - ond_smp_pkg::MinLogN + min_log_dim);
     this.eta = eta;
     this.q = q;
   endfunction
 
+  // The last beat is only partly used below n = 32
   function int unsigned beats();
-    return 2 * eta * n / BeatBits;
+    return (2 * eta * n + BeatBits - 1) / BeatBits;
   endfunction
 
   function string describe();

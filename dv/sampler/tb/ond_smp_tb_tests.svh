@@ -269,6 +269,48 @@ task test_target_s1();
   end
 endtask
 
+// REDUCED SIZE
+// Runs only where the block is built with MinLogDim below 8, so n is 8, 16
+// or 32: back-to-back polynomials at full rate within S1's bound of n + 32
+// cycles, then with the output ready in 60 % of the cycles.
+task test_reduced_n();
+  smp_params full_rate[2];
+  smp_params stalled  [2];
+  if (smp_params::min_log_dim >= ond_smp_pkg::MinLogN) begin
+    give_up("reduced_n needs a block built with MinLogDim below 8");
+  end
+  full_rate[0] = new(8, 3, 17);
+  full_rate[1] = new(8, 2, 3329);
+  stalled[0]   = new(9, 3, 2147483647);
+  stalled[1]   = new(10, 2, 3329);
+
+  set_traffic(0, 0, 0);
+  foreach (full_rate[k]) begin
+    smp_params   params = full_rate[k];
+    int unsigned first = scoreboard.first_beat_cycles.size();
+    int unsigned worst = 0;
+    enable(params);
+    send_random(params, 3);
+    wait_idle(params.describe());
+    for (int i = first + 1; i < scoreboard.first_beat_cycles.size(); i++) begin
+      int unsigned gap = int'(scoreboard.first_beat_cycles[i] - scoreboard.first_beat_cycles[i-1]);
+      if (gap > worst) worst = gap;
+    end
+    $display("RESULT: reduced %s: %0d cycles between first beats, bound %0d", params.describe(),
+             worst, params.n + 32);
+    ond_tb_report::check(scoreboard.first_beat_cycles.size() == first + 3, $sformatf(
+                         "reduced_n %s: not three polynomials", params.describe()));
+    ond_tb_report::check(
+        worst <= params.n + 32, $sformatf(
+        "reduced_n %s: %0d cycles, above %0d", params.describe(), worst, params.n + 32));
+    disable_block();
+  end
+
+  set_traffic(0, 40, 0);
+  foreach (stalled[k]) run_polys(stalled[k], 2, stalled[k].describe());
+  check_registers("reduced_n: ");
+endtask
+
 // SHORT AND LONG PACKETS
 task test_short_packet();
   set_traffic(15, 25, 10);
@@ -327,6 +369,9 @@ task abort_case(string name, int unsigned in_flight, bit hold, bit during_input,
   hold_output = hold;
   wait_cycles(hold ? 8 : 0);
   open = scoreboard.polys.size();
+  if (hold && open != 0) begin
+    ond_tb_report::check(vif.out_valid === 1'b1, {name, ": no beat offered before ABORT"});
+  end
   reg_write(RegCtrl, ctrl);
   wait_cycles(20);
   hold_output = 0;
@@ -410,6 +455,8 @@ task test_abort_edges();
     hold_output = 1;
     wait_cycles(8);
     open = scoreboard.polys.size();
+    ond_tb_report::check(vif.out_valid === 1'b1,
+                         "abort_edges: no beat offered before the first ABORT");
     reg_write(RegCtrl, CtrlAbort);
     wait_cycles(5);
     reg_write(RegCtrl, CtrlAbort);
@@ -460,6 +507,8 @@ task test_abort_edges();
     while (scoreboard.input_state != InputDrop) @(posedge vif.clk);
     hold_output = 1;
     wait_cycles(3);
+    ond_tb_report::check(vif.out_valid === 1'b1,
+                         "abort_edges: no beat offered before ABORT in a long tail");
     reg_write(RegCtrl, CtrlAbort);
     hold_output = 0;
     wait_polys_done("abort_edges, long tail");

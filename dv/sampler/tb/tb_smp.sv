@@ -1,5 +1,8 @@
 // Top-level testbench of the masked sampler
-module tb_smp;
+module tb_smp #(
+    // below 8 only for the reduced_n test
+    parameter int unsigned MinLogDim = ond_smp_pkg::MinLogN
+);
   import ond_tb_pkg::*;
   import ond_smp_tb_pkg::*;
 
@@ -13,7 +16,9 @@ module tb_smp;
   ond_smp_tb_if tb_if (.clk(clk));
 
   // DUT
-  ond_smp_top dut (
+  ond_smp_top #(
+      .MinLogDim(MinLogDim)
+  ) dut (
       .clk_i           (clk),
       .rst_ni          (tb_if.rst_n),
       .s_axil_awaddr_i (tb_if.s_axil_awaddr),
@@ -145,6 +150,7 @@ module tb_smp;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "dv/tests/cases/sampler";
     ond_tb_knobs::seed = seed;
+    smp_params::min_log_dim = MinLogDim;
     env = new(tb_if, test_name, seed, cases_dir);
     env.run();
   end

@@ -1,0 +1,2 @@
+-F tb_smp.f
+tb_smp_reduced.sv
