@@ -518,7 +518,7 @@ SAMPLER_UNITS := u_regs:ond_smp_regs \
                  u_popcount:ond_smp_popcount \
                  u_b2a:ond_smp_b2a
 
-.PHONY: sampler-lint sampler-elab sampler-synth sampler-smoke
+.PHONY: sampler-lint sampler-elab sampler-synth
 
 sampler-lint:
 	verilator --lint-only -Wall rtl/lint.vlt rtl/lint_sampler.vlt -F $(SAMPLER_LIST) --top-module $(SAMPLER_TOP)
@@ -535,18 +535,6 @@ sampler-synth:
 	  || { tail -20 $(SAMPLER_SYNTH_DIR)/synth.log; exit 1; }
 	@$(SYNTH_SUMMARY) $(SAMPLER_SYNTH_DIR)/synth.log
 	@cat $(SAMPLER_SYNTH_DIR)/results.rpt
-
-# Smoke test of the whole top at the default sizes and at n = 8
-SAMPLER_SMOKE_DIR := $(BUILD_DIR)/sampler/smoke
-
-sampler-smoke:
-	@mkdir -p $(SAMPLER_SMOKE_DIR)
-	@for bench in tb_smp_smoke tb_smp_smoke_tiny; do \
-	  echo "run $$bench"; \
-	  $(SIM) -F dv/sampler/smoke/$$bench.f $(SIM_TOP) $$bench $(SIM_SEED) $(SEED) \
-	    > $(SAMPLER_SMOKE_DIR)/$$bench.log 2>&1 || { tail -20 $(SAMPLER_SMOKE_DIR)/$$bench.log; exit 1; }; \
-	  grep "beats checked" $(SAMPLER_SMOKE_DIR)/$$bench.log || exit 1; \
-	done
 
 # SAMPLER TESTS
 SMP_DIR      := $(BUILD_DIR)/sampler

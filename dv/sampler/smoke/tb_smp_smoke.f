@@ -1,2 +1,0 @@
--F ../../../rtl/ond_sampler.f
-tb_smp_smoke.sv

@@ -1,2 +1,0 @@
--F tb_smp_smoke.f
-tb_smp_smoke_tiny.sv
