@@ -781,12 +781,16 @@ Verification
 ------------
 
 We verify the sampler from this specification alone, with a class-based
-testbench (``tb_smp``) of the whole block, a unit testbench of the masked
-adder and converter, and vector files. ``make sampler-test`` runs every test
-once from reset and once more from random register contents (start seed
-``flint``), of ``ond_smp_top`` for the block's tests and of ``ond_smp_b2a``
-for the unit test, with assertions on. ``SEED`` sets the testbench's own
-random choices as well as the simulator's.
+testbench (``tb_smp``) of the whole block, unit testbenches of the masked
+adder and converter, the mask generator, the uniform source and the
+registers, and vector files. The unit testbenches share their clock, reset,
+watchdog, check counts and AXI4-Lite access (``dv/sampler/unit/common``).
+``make sampler-test`` runs every test once from reset and once more from
+random register contents, with assertions on. The start seed is ``flint``
+for the block's tests (contents of ``ond_smp_top``) and the converter's unit
+test (``ond_smp_b2a``), and ``ember`` for the other unit tests (the module
+each one tests). ``SEED`` sets the testbench's own random choices as well as
+the simulator's.
 ``make sampler-vectors`` rewrites the vector files and compares them with the
 committed ones.
 
@@ -825,11 +829,15 @@ registers                  reset values, unmapped offsets, partial writes, read-
 vectors                    every vector file, recombined, under stalls on all ports
 back_to_back               back-to-back polynomials with output held in bursts (M1)
 target_s1                  target S1 for every n, eta and q of 17, 3,329 and 2^31 - 1
+reduced_n                  the block built with ``MinLogDim`` 3 (bench ``tb_smp_reduced``,
+                           n of 8, 16 and 32): back-to-back polynomials within n + 32
+                           cycles at full rate, then under output stalls
 short_packet               SHORT at several lengths, followed at once by a packet
 long_packet                LONG by one beat and more, with the tail dropped
 abort_in_flight            ABORT with two polynomials in flight and the output held,
                            in mid-input, while draining, while idle, and with ENABLE
-                           in the same write, with and without stalls (M1)
+                           in the same write, with and without stalls (M1); a held
+                           output offers a beat when ABORT is written
 abort_edges                ABORT with the last beat of a polynomial offered, a second
                            ABORT while closing beats wait, ABORT and ENABLE cleared
                            during seeding, and ABORT while a long packet's tail is
@@ -854,6 +862,18 @@ unit adder_b2a             ``ond_smp_popcount`` and ``ond_smp_b2a`` together: ev
                            flushes and zero beats, for q of 17, 19, 3,329, 8,380,417,
                            2^30 + 1, 2^31 - 1 and four random q; empty stages hold
                            zero shares
+unit prng                  ``ond_smp_prng`` against the Python Trivium model and the
+                           published eSTREAM vector: reseeds that wait for all five
+                           seed words, a reseed during warm-up, clear, and reset in
+                           mid-stream
+unit uniform               ``ond_smp_uniform`` against a cycle model of its FIFOs: no
+                           missing value at full demand for eight q, chi-square of one
+                           lane, flush and idle clear zeroing every entry, and reset in
+                           mid-stream
+unit regs                  ``ond_smp_regs``: reset values, a read in the first cycle
+                           after reset, k and m for edge and random q, refused and
+                           locked configurations, ABORT, counters, interrupts, an event
+                           beside a W1C write, and reset in mid-transfer
 =========================  ==============================================================
 
 S1 is measured by ``target_s1`` with input valid, output ready and entropy
@@ -884,8 +904,8 @@ Cover points
 ~~~~~~~~~~~~
 
 ``make sampler-coverage`` builds the testbench with Verilator, runs every test
-but ``model_selftest``, and requires 90 % of the sampler RTL's lines and
-branches and every bin below.
+but ``model_selftest`` and ``reduced_n``, and requires 90 % of the sampler
+RTL's lines and branches and every bin below.
 
 ================  =================================================================
 covergroup        bins
