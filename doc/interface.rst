@@ -339,10 +339,13 @@ write response of the commit has arrived.
   is not sent. Its address and length are formed again from the ring
   manager's values and the record is sent once more. If the compare fails
   while AWVALID is held, the burst is finished with every strobe low and the
-  record is sent once more in the same way. Each such detection increments
-  ``IDLE_FAULT_COUNT``. Only when the second attempt fails its compare too is
-  the record treated as a record write that failed with SLVERR
-  (``FATAL_RECORD0-3``, ``IRQ_STATUS.FATAL``).
+  record is sent once more in the same way. Only when the second attempt
+  fails its compare too is the record treated as a record write that failed
+  with SLVERR (``FATAL_RECORD0-3``, ``IRQ_STATUS.FATAL``).
+- A record beat whose W register fails its check goes out with every strobe
+  low, and the record is treated as a record write that failed with SLVERR.
+- Every detection of the record path counts as described in Progress and
+  faults outside a job. It never ends a job.
 - When the DMA finds its two copies of an outstanding-transaction or beat
   count in disagreement, it reports the detection and issues no new AR or
   AW. An AWVALID, ARVALID or WVALID already high stays high with its payload
@@ -385,6 +388,13 @@ A ring with ``HALT_ON_ERROR`` set then halts; a ring without it goes on with
 its next descriptor. The other rings are served as usual throughout. Each
 failed fetch still increments ``IDLE_FAULT_COUNT``.
 
+The completion record path holds no data of any job. A detection there
+(the AW address or length register of a record failing its copy compare, or
+the W register of a record beat failing its check) increments
+``IDLE_FAULT_COUNT`` once and fails no job, also when it fires while a later
+job runs. That job finishes as it would have without the detection, and the
+record follows the record rules of Stores and the commit.
+
 The job hand-over from the ring manager to the sequencer is covered by
 parity in every cycle, from the prefetch buffer to the register that the
 sequencer reads. A mismatch found before the job has started discards the
@@ -394,6 +404,31 @@ manager holds for the record while the job runs (ring, index, TAG and
 attempt) ends the job with FAULT and detector 5, and its record still
 goes to the right ring with the right index and TAG. A job is never run
 from a flipped hand-over.
+
+The ring manager keeps the descriptor of a started job until its final
+record, with the parity of each 32-bit word from the fetch and a column word
+that is the XOR of all 32 words. A retry runs from these words and the
+descriptor is not fetched again. Before the retry is handed over, every word
+is checked against its parity and the column word is compared with the XOR
+of the words. The outcome is as follows.
+
+- Every check passes: the retry runs as usual.
+- Exactly one word fails its parity: the word is formed again from the
+  column word and the other 31 words, and the retry runs from the repaired
+  descriptor. If the column word agrees with the words, only the word's
+  parity bit was wrong, and it is written again.
+- Any other failure (two or more words fail their parity, a repaired word
+  still fails it, or every word passes while the column word disagrees):
+  the retry is handed over with the hand-over fault raised. It ends with
+  FAULT and detector 5 before its commit, writes no byte of memory, and
+  its record (ATTEMPT 1) is the final record of the descriptor.
+
+These checks take at most four cycles after the first attempt's result and
+are part of the recovery time. A repair by itself changes no counter, because
+the flip it repairs has either already failed the first attempt or has not
+reached the sequencer. A retry therefore never runs from a flipped word
+that the parity or the column word shows, and a second hand-over flip fails
+the retry as on the first attempt.
 
 ``WATCHDOG.LIMIT`` holds any value written, 0 included; the engine uses 1 in
 place of 0.
