@@ -84,6 +84,7 @@ module ond_dma
     input  logic                            abort_i,
     output logic                            idle_o,
     output logic                            err_dup_o,
+    output logic                            record_fault_o,    // record path, charged to no job
     output logic                            desc_fault_o,
     output logic                            progress_o,
     output logic                            bus_wait_o
@@ -688,7 +689,7 @@ module ond_dma
       count_mismatch_q <= 1'b0;
     end else begin
       err_dup_q <= read_dup_error || stage_dup_error || (burst_disagree && !burst_disagree_q)
-          || (group_take && |head_residue_bad) || commit_detect || record_detect
+          || (group_take && |head_residue_bad) || commit_detect
           || (count_mismatch && !count_mismatch_q && !commit_busy);
       burst_disagree_q <= !xfer_start && (burst_disagree_q || burst_disagree);
       count_mismatch_q <= !flush_clear && (count_mismatch_q || count_mismatch);
@@ -696,6 +697,21 @@ module ond_dma
   end
 
   assign err_dup_o = err_dup_q;
+
+  // RECORD PATH DETECTIONS
+  // A record holds no data of the running job, so its detections go to the
+  // idle count and never reach the checker
+  logic record_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_fault_q <= 1'b0;
+    end else begin
+      record_fault_q <= record_detect;
+    end
+  end
+
+  assign record_fault_o = record_fault_q;
 
   // PROGRESS
   // The read-back pass of the commit moves no bus traffic, so its beats count
@@ -724,8 +740,8 @@ module ond_dma
   `OND_ASSERT(
       NoIssueDuringFlush,
       flush_q |-> !(load_burst_take || store_burst_take || desc_req_ready_o || rec_req_ready_o))
-  `OND_ASSERT_KNOWN(SequencerControlKnown, 1'b1, {xfer_req_ready_o, xfer_done_o, st_credit_o,
-                                                  idle_o, err_dup_o, commit_busy_o, commit_done_o,
-                                                  progress_o, bus_wait_o, desc_fault_o})
+  `OND_ASSERT_KNOWN(SequencerControlKnown, 1'b1, {
+                    xfer_req_ready_o, xfer_done_o, st_credit_o, idle_o, err_dup_o, record_fault_o,
+                    commit_busy_o, commit_done_o, progress_o, bus_wait_o, desc_fault_o})
 
 endmodule

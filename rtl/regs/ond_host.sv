@@ -50,6 +50,7 @@ module ond_host
     input  logic                              engine_idle_i,
     // faults charged to no job and the progress bound
     input  logic                              idle_fault_i,
+    input  logic                              record_fault_i,
     output logic        [               15:0] progress_limit_o,
     output logic                              irq_o
 );
@@ -134,6 +135,7 @@ module ond_host
       .result_fault_i      (result_valid_i && (result_i.error == ErrFault)),
       .result_ecc_i        (result_valid_i ? result_i.ecc_corrected : 16'd0),
       .idle_fault_i        (idle_fault_i),
+      .record_fault_i      (record_fault_i),
       .fetch_fault_i       (fetch_fault),
       .idle_i              (engine_idle_i && !busy),
       .progress_limit_o    (progress_limit_o),

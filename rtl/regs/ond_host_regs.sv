@@ -54,6 +54,7 @@ module ond_host_regs
     input  logic                                          result_fault_i,
     input  logic    [               15:0]                 result_ecc_i,
     input  logic                                          idle_fault_i,
+    input  logic                                          record_fault_i,
     input  logic                                          fetch_fault_i,
     input  logic                                          idle_i,
     output logic    [               15:0]                 progress_limit_o,
@@ -361,11 +362,11 @@ module ond_host_regs
   end
 
   // COUNTERS
-  // Both fault sources can pulse in one cycle, so the count may move by two
+  // The three fault sources can pulse in one cycle, so the count may move by three
   logic [1:0] idle_fault_add;
   logic [LiteDataWidth:0] idle_fault_sum;
 
-  assign idle_fault_add = 2'(idle_fault_i) + 2'(fetch_fault_i);
+  assign idle_fault_add = 2'(idle_fault_i) + 2'(fetch_fault_i) + 2'(record_fault_i);
   assign idle_fault_sum = {1'b0, idle_fault_count_q} + (LiteDataWidth + 1)'(idle_fault_add);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -103,6 +103,7 @@ module ond_top
   logic                            dma_abort;
   logic                            dma_idle;
   logic                            dma_err_dup;
+  logic                            dma_record_fault;
   coef_t        [    NumLanes-1:0] st_data;
   logic         [    NumLanes-1:0] st_poison;
   residue_t     [    NumLanes-1:0] st_residue;
@@ -249,6 +250,7 @@ module ond_top
       .result_i        (result),
       .engine_idle_i   (seq_idle && dma_idle),
       .idle_fault_i    (chk_idle_fault),
+      .record_fault_i  (dma_record_fault),
       .progress_limit_o(progress_limit),
       .irq_o           (irq_o)
   );
@@ -338,6 +340,7 @@ module ond_top
       .abort_i         (dma_abort),
       .idle_o          (dma_idle),
       .err_dup_o       (dma_err_dup),
+      .record_fault_o  (dma_record_fault),
       .desc_fault_o    (dma_desc_fault),
       .progress_o      (dma_progress),
       .bus_wait_o      (dma_bus_wait)

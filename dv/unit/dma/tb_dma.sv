@@ -100,6 +100,7 @@ module tb_dma;
   logic                            abort;
   logic                            idle;
   logic                            err_dup;
+  logic                            record_fault;
   logic                            desc_fault;
   logic                            progress;
   logic                            bus_wait;
@@ -177,6 +178,7 @@ module tb_dma;
       .abort_i         (abort),
       .idle_o          (idle),
       .err_dup_o       (err_dup),
+      .record_fault_o  (record_fault),
       .desc_fault_o    (desc_fault),
       .progress_o      (progress),
       .bus_wait_o      (bus_wait)
@@ -583,6 +585,7 @@ module tb_dma;
   int unsigned                        load_ready_percent;
   raw_t                               load_seen          [$];
   int unsigned                        err_dup_count;
+  int unsigned                        record_fault_count;
   int unsigned                        beats_emitted;
   int unsigned                        desc_fault_count;
   bit                                 started_seen;
@@ -603,6 +606,9 @@ module tb_dma;
       end
       if (err_dup) begin
         err_dup_count++;
+      end
+      if (record_fault) begin
+        record_fault_count++;
       end
       if (desc_fault) begin
         desc_fault_count++;
@@ -1971,6 +1977,7 @@ module tb_dma;
     int unsigned     guard;
     int unsigned     delay;
     int unsigned     dup_before;
+    int unsigned     record_before;
     bit              aborted;
     longint unsigned desc_address;
     new_job();
@@ -1981,6 +1988,7 @@ module tb_dma;
     rec_done_seen    = 0;
     commit_done_seen = 0;
     dup_before       = err_dup_count;
+    record_before    = record_fault_count;
     desc_address     = random_address(1'b0) & ~longint'(DescriptorBytes - 1);
     commit         <= 1'b1;
     desc_req_addr  <= desc_address;
@@ -2034,7 +2042,7 @@ module tb_dma;
           hang_site_name(site), idle, commit_done_seen, desc_beats_seen, rec_done_seen));
     // A flip that was not reported must have left the destination right
     if ((commit_done_seen == 1) && (commit_status_seen == XferOk)
-        && (err_dup_count == dup_before)) begin
+        && (err_dup_count == dup_before) && (record_fault_count == record_before)) begin
       check_memory(MemoryAll, $sformatf("unreported flip of %s", hang_site_name(site)));
     end
     reset_pulse();
@@ -2241,6 +2249,7 @@ module tb_dma;
     bit              ok;
     bit              expect_ok;
     int unsigned     dup_before;
+    int unsigned     record_before;
     int unsigned     aw_before;
     int unsigned     w_before;
     int unsigned     strobed_before;
@@ -2257,6 +2266,7 @@ module tb_dma;
       guard_before[byte_addr] = mem_get(byte_addr);
     end
     dup_before     = err_dup_count;
+    record_before  = record_fault_count;
     aw_before      = aw_count;
     w_before       = w_beats;
     strobed_before = w_strobed_beats;
@@ -2309,8 +2319,10 @@ module tb_dma;
       end
     end
     check(done_count == 0, {name, ": one record done"});
-    check(err_dup_count == dup_before + (which == RetryTwice ? 2 : 1), $sformatf(
-          "%s: %0d detections", name, err_dup_count - dup_before));
+    check(record_fault_count == record_before + (which == RetryTwice ? 2 : 1), $sformatf(
+          "%s: %0d record detections", name, record_fault_count - record_before));
+    check(err_dup_count == dup_before, $sformatf(
+          "%s: %0d detections charged to a job", name, err_dup_count - dup_before));
     unique case (which)
       RetryLoaded: check(aw_count == aw_before + 1, {name, ": one AW on the bus"});
       RetryHeld: begin
@@ -2334,6 +2346,72 @@ module tb_dma;
     end
     check(ok, {name, ": record bytes and nothing else"});
     wait_idle();
+  endtask
+
+  // A record whose AW is flipped while a commit runs costs a record
+  // detection only. The commit must end clean with its bytes written, the
+  // duplicate detector must stay quiet and the record must land once.
+  task automatic record_retry_beside_commit();
+    xfer_status_e          status;
+    logic                  partial;
+    logic            [2:0] command;
+    longint unsigned       address;
+    record_t               record;
+    int unsigned           dup_before;
+    int unsigned           record_before;
+    bit                    ok;
+    new_job();
+    watch_reset();
+    stage_store(random_address(1'b1), 20, MaxN, 1, '1, status);
+    stage_store(random_address(1'b0) + (longint'(1) << 24), 12, 256, 2, '1, status);
+    job_snapshot();
+    set_traffic(70, 6);
+    address = random_address(1'b0) & ~longint'(RecordBytes - 1);
+    for (int unsigned word = 0; word < 4; word++) begin
+      record[word*32+:32] = $urandom();
+    end
+    dup_before    = err_dup_count;
+    record_before = record_fault_count;
+    fork
+      run_commit(status, partial, command);
+      begin
+        repeat (30) @(posedge clk);
+        rec_req_addr  <= address;
+        rec_req_data  <= record;
+        rec_req_valid <= 1'b1;
+        fork
+          begin
+            @(posedge clk);
+            while (!rec_req_ready) begin
+              @(posedge clk);
+            end
+            rec_req_valid <= 1'b0;
+          end
+          flip_record_aw(1'b0);
+        join
+        while (!rec_done) begin
+          @(posedge clk);
+        end
+        check(rec_done_resp == RespOkay, $sformatf(
+              "record retry beside a commit: record response %0b", rec_done_resp));
+      end
+    join
+    wait_idle();
+    check(status == XferOk && !partial, $sformatf(
+          "commit beside a record retry: %s %0b", status.name(), partial));
+    check(err_dup_count == dup_before, $sformatf(
+          "record retry beside a commit: %0d detections charged to the commit",
+          err_dup_count - dup_before));
+    check(record_fault_count == record_before + 1, $sformatf(
+          "record retry beside a commit: %0d record detections", record_fault_count - record_before));
+    ok = 1'b1;
+    for (int unsigned offset = 0; offset < RecordBytes; offset++) begin
+      if (mem_get(address + offset) != record[offset*8+:8]) begin
+        ok = 1'b0;
+      end
+    end
+    check(ok, "record retry beside a commit: record bytes");
+    check_memory(MemoryAll, "commit beside a record retry");
   endtask
 
   // Descriptor fetches beside a load, records beside a commit
@@ -2825,6 +2903,7 @@ module tb_dma;
     record_retry_case(RetryLoaded);
     record_retry_case(RetryHeld);
     record_retry_case(RetryTwice);
+    record_retry_beside_commit();
     $display("cycle %0d: hold_flip_case()", cycle);
     hold_flip_case(1'b0);
     hold_flip_case(1'b1);

@@ -91,6 +91,7 @@ module tb_host;
   logic                            idle_fault;
   logic                            idle_fault_direct = 1'b0;
   logic                            idle_fault_random = 1'b0;
+  logic                            record_fault = 1'b0;
   logic        [             15:0] progress_limit;
   logic                            irq;
 
@@ -135,6 +136,7 @@ module tb_host;
       .result_i        (result),
       .engine_idle_i   (engine_idle),
       .idle_fault_i    (idle_fault),
+      .record_fault_i  (record_fault),
       .progress_limit_o(progress_limit),
       .irq_o           (irq)
   );
@@ -813,6 +815,9 @@ module tb_host;
       idle_fault_model++;
       idle_fault_pulses++;
     end
+    if (rst_n && record_fault) begin
+      idle_fault_model++;
+    end
     idle_fault_random <= (idle_fault_percent != 0) && chance(idle_fault_percent);
   end
 
@@ -1414,6 +1419,33 @@ module tb_host;
     check(idle_fault_model == 12, $sformatf("12 idle faults pulsed (%0d)", idle_fault_model));
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 12, "IDLE_FAULT_COUNT counts pulses");
 
+    // record path detections, alone and in the same cycle as the others
+    @(posedge clk) record_fault <= 1'b1;
+    @(posedge clk) record_fault <= 1'b0;
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 13, "IDLE_FAULT_COUNT counts a record detection");
+    @(posedge clk) begin
+      record_fault      <= 1'b1;
+      idle_fault_direct <= 1'b1;
+    end
+    @(posedge clk) begin
+      record_fault      <= 1'b0;
+      idle_fault_direct <= 1'b0;
+    end
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 15, "IDLE_FAULT_COUNT takes two in one cycle");
+    @(negedge clk);
+    force u_dut.fetch_fault = 1'b1;
+    force u_dut.idle_fault_i = 1'b1;
+    force u_dut.record_fault_i = 1'b1;
+    @(negedge clk);
+    release u_dut.fetch_fault;
+    release u_dut.idle_fault_i;
+    release u_dut.record_fault_i;
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 18, "IDLE_FAULT_COUNT takes three in one cycle");
+    idle_fault_model = 18;
+
     // the count stops at all ones
     @(negedge clk);
     force u_dut.u_regs.idle_fault_count_q = 32'hFFFF_FFFD;
@@ -1425,6 +1457,17 @@ module tb_host;
     @(posedge clk) idle_fault_direct <= 1'b0;
     wait_cycles(2);
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 32'hFFFF_FFFF, "IDLE_FAULT_COUNT saturates");
+    @(posedge clk) begin
+      record_fault      <= 1'b1;
+      idle_fault_direct <= 1'b1;
+    end
+    @(posedge clk) begin
+      record_fault      <= 1'b0;
+      idle_fault_direct <= 1'b0;
+    end
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 32'hFFFF_FFFF,
+                "IDLE_FAULT_COUNT stays saturated with two at once");
     apply_reset();
     wait_cycles(2);
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 0, "IDLE_FAULT_COUNT after reset");
