@@ -50,6 +50,7 @@ dma/ond_dma_write.sv
 dma/ond_dma.sv
 regs/ond_host_regs.sv
 regs/ond_ring_handover.sv
+regs/ond_ring_scrub.sv
 regs/ond_ring_mgr.sv
 regs/ond_host.sv
 top/ond_top.sv

@@ -138,6 +138,12 @@ module ond_ring_mgr
   index_t                                       job_index;
   logic       [           15:0]                 job_tag;
   logic                                         job_attempt;
+  logic                                         handover_fault;
+  logic                                         scrub_ready;
+  logic                                         scrub_repair;
+  logic       [  DescWords-1:0][          31:0] scrub_words;
+  logic       [  DescWords-1:0]                 scrub_parity;
+  logic                                         scrub_fail;
 
   // COMPLETION RING
   index_t                                       cpl_claim_q;  // entries reserved
@@ -250,8 +256,8 @@ module ond_ring_mgr
       && !pf_resp_q[1] && !job_active_q && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth))
       && (pf_need_two ? room_two_q : room_one_q);
 
-  assign offer_retry = retry_pending_q && !job_valid_q && !stop_i && !fatal_q && job_ready_i
-      && (rec_count < rec_ptr_t'(RecordDepth));
+  assign offer_retry = retry_pending_q && scrub_ready && !job_valid_q && !stop_i && !fatal_q
+      && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth));
 
   // The fetch error record skips the sequencer but waits for the job
   // boundary. Its record then follows the record of the entry before it on
@@ -501,6 +507,10 @@ module ond_ring_mgr
   logic job_restore;
 
   always_ff @(posedge clk_i) begin
+    if (scrub_repair) begin
+      job_q.descriptor   <= descriptor_t'(scrub_words);
+      job_parity_q.words <= scrub_parity;
+    end
     if (offer_new) begin
       job_q.descriptor  <= descriptor_t'(pf_data_q);
       job_q.ring        <= 2'(pf_ring_q);
@@ -541,8 +551,33 @@ module ond_ring_mgr
       .tag_o            (job_tag),
       .attempt_o        (job_attempt),
       .restore_o        (job_restore),
-      .fault_o          (job_fault_o)
+      .fault_o          (handover_fault)
   );
+
+  // RETRY WORD CHECK
+  ond_ring_scrub #(
+      .WordCount(DescWords)
+  ) u_scrub (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (offer_new),
+      .load_words_i(pf_data_q),
+      .start_i     (result_valid_i && retry_now),
+      .offer_i     (offer_retry),
+      .words_i     (job_q.descriptor),
+      .parity_i    (job_parity_q.words),
+      .ready_o     (scrub_ready),
+      .repair_o    (scrub_repair),
+      .words_o     (scrub_words),
+      .parity_o    (scrub_parity),
+      .fail_o      (scrub_fail)
+  );
+
+  // A retry whose words could not be repaired is failed from the cycle after
+  // its accept, when the sequencer holds it, so the detection is charged to
+  // the retry and never counted as idle
+  assign job_fault_o = handover_fault
+      || (scrub_fail && job_active_q && !job_valid_q && !retry_pending_q);
 
   assign job_valid_o  = job_valid_q;
   assign job_o        = job_q;
@@ -717,6 +752,8 @@ module ond_ring_mgr
   `OND_ASSERT(FaultyDescriptorDropped, pf_discard_fault |=> (pf_state_q == PfIdle))
   `OND_ASSERT(SecondFailureKept, pf_second && !pf_drop |=> (pf_final_q && (pf_state_q == PfReady)))
   `OND_ASSERT(FinalNotOffered, pf_final_q |-> !offer_new)
+  `OND_ASSERT(RetryAfterWordCheck, offer_retry |-> scrub_ready)
+  `OND_ASSERT(RepairOnlyBetweenAttempts, scrub_repair |-> (retry_pending_q && !job_valid_q))
   `OND_ASSERT(ClaimNotWithResult, claim_release |-> !(offer_new || fetch_error_done))
   `OND_ASSERT_KNOWN(DescFaultKnown, 1'b1, desc_fault_i)
   `OND_ASSERT_KNOWN(JobKnown, job_valid_o, job_o.ring)

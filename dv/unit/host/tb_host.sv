@@ -414,6 +414,8 @@ module tb_host;
     return {ring, index, attempt};
   endfunction
 
+  bit retry_words_flipped = 1'b0;  // the retry must be failed, not repaired
+
   function automatic void check_handover(job_t handed_job);
     key_t        key;
     int          ring;
@@ -429,8 +431,13 @@ module tb_host;
     jobs_handed++;
 
     image = memory_descriptor(descriptor_addr(ring, handed_job.index));
-    check(handed_job.descriptor == image, $sformatf(
-          "ring %0d index %0d carries the descriptor now in memory", ring, handed_job.index));
+    if (handed_job.attempt && retry_words_flipped) begin
+      check(handed_job.descriptor != image, $sformatf(
+            "ring %0d index %0d: retry handed over with its flipped words", ring, handed_job.index));
+    end else begin
+      check(handed_job.descriptor == image, $sformatf(
+            "ring %0d index %0d carries the descriptor now in memory", ring, handed_job.index));
+    end
     check(handed_job.slot_mask == ring_mask_sw[ring][7:0], "job slot mask");
     check(handed_job.set_mask == ring_mask_sw[ring][9:8], "job set mask");
     check(!(stop_sw && cycle > stop_since + 2), "no job while STOP");
@@ -1663,10 +1670,122 @@ module tb_host;
     cpl_consume_all();
   endtask
 
+  // RETRY WORD CHECK
+  // One bit of a held command word, of its word parity, of two command
+  // words, or two bits of one command word, are flipped while the first
+  // attempt runs, which ends with a retryable FAULT. One flipped word or
+  // parity bit must be repaired before the retry is handed over. The other
+  // two must hand the retry over as it is, with job_fault_o raised from the
+  // cycle after its accept until its result.
+  typedef enum int {
+    FlipOneWord,
+    FlipParityBit,
+    FlipTwoWords,
+    FlipTwiceInWord
+  } word_flip_e;
+
+  int unsigned retry_accept_cycle;
+  int unsigned retry_result_seen;
+  int unsigned retry_fault_first;
+  int unsigned retry_fault_last;
+  int unsigned retry_fault_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && job_valid && job_ready && job.attempt) retry_accept_cycle = cycle;
+    if (rst_n && result_valid && seq_job.attempt) retry_result_seen = cycle;
+    if (rst_n && u_dut.job_fault_o) begin
+      if (retry_fault_cycles == 0) retry_fault_first = cycle;
+      retry_fault_last = cycle;
+      retry_fault_cycles++;
+    end
+  end
+
+  task automatic test_retry_words(word_flip_e how);
+    localparam int unsigned DescWords = DescriptorBytes / 4;
+    localparam int unsigned FirstCommandWord = 4;
+    localparam int unsigned CommandWords = DescWords - FirstCommandWord;
+    logic        [DescWords-1:0][31:0] words;
+    logic        [DescWords-1:0]       parity;
+    logic        [DescWords-1:0]       parity_want;
+    job_t                              value;
+    descriptor_t                       image;
+    logic        [             15:0] index;
+    int unsigned                       first;
+    int unsigned                       second;
+    int unsigned                       bit_a;
+    int unsigned                       bit_b;
+    int unsigned                       fetches_before;
+    bit                                fail;
+    string                             what;
+    fail = how inside {FlipTwoWords, FlipTwiceInWord};
+    what = $sformatf("retry words, %s", how.name());
+    cpl_setup(64'h0000_000F_0000_0000, 4);
+    ring_setup(3, 64'h0000_0000_C300_0000, 2,
+               constant("OND_RING_CTRL_ENABLE") | constant("OND_RING_CTRL_RETRY"));
+    index = ring_prod_sw[3];
+    fetches_before = fetches;
+    ring_push(3, 1, ErrFault, ErrNone, 1'b1, 200);
+    while (!seq_busy) @(posedge clk);
+    wait_cycles(5);
+    first = FirstCommandWord + random_below(CommandWords);
+    second = FirstCommandWord + (first - FirstCommandWord + 1 + random_below(CommandWords - 1))
+        % CommandWords;
+    bit_a = random_below(32);
+    bit_b = (bit_a + 1 + random_below(31)) % 32;
+    retry_words_flipped = fail;
+    retry_fault_cycles = 0;
+    retry_accept_cycle = 0;
+    retry_result_seen = 0;
+    @(negedge clk);
+    if (how == FlipParityBit) begin
+      parity = u_dut.u_ring_mgr.job_parity_q.words;
+      parity[first] = ~parity[first];
+      force u_dut.u_ring_mgr.job_parity_q.words = parity;
+      #1;
+      release u_dut.u_ring_mgr.job_parity_q.words;
+    end else begin
+      value = u_dut.u_ring_mgr.job_q;
+      words = value.descriptor;
+      words[first][bit_a] = ~words[first][bit_a];
+      if (how == FlipTwoWords) words[second][bit_a] = ~words[second][bit_a];
+      if (how == FlipTwiceInWord) words[first][bit_b] = ~words[first][bit_b];
+      value.descriptor = descriptor_t'(words);
+      force u_dut.u_ring_mgr.job_q = value;
+      #1;
+      release u_dut.u_ring_mgr.job_q;
+    end
+    drain(what);
+    retry_words_flipped = 1'b0;
+    check(handed.exists(key_of(3, index, 1)), {what, ": retry handed over"});
+    check(fetches == fetches_before + 1, $sformatf(
+          "%s: descriptor fetched once (%0d fetches)", what, fetches - fetches_before));
+    if (fail) begin
+      check(retry_fault_cycles != 0 && retry_fault_first == retry_accept_cycle + 1, $sformatf(
+            "%s: job fault from the cycle after the accept (accept %0d, fault %0d, %0d cycles)",
+            what, retry_accept_cycle, retry_fault_first, retry_fault_cycles));
+      check(retry_fault_last >= retry_result_seen, $sformatf(
+            "%s: job fault held until the result (fault ends %0d, result %0d)",
+            what, retry_fault_last, retry_result_seen));
+    end else begin
+      check(retry_fault_cycles == 0, $sformatf(
+            "%s: no job fault (%0d cycles)", what, retry_fault_cycles));
+      image = memory_descriptor(descriptor_addr(3, index));
+      words = image;
+      for (int unsigned word = 0; word < DescWords; word++) parity_want[word] = ^words[word];
+      check(u_dut.u_ring_mgr.job_parity_q.words == parity_want, {what, ": word parity repaired"});
+    end
+    check_counters(what);
+    lite_write(ring_addr("OND_RING_CTRL", 3), 0);
+    ring_ctrl_sw[3] = 0;
+    cpl_consume_all();
+  endtask
+
   // SEQUENCE
   task automatic announce(string name);
     $display("cycle %0d: %s (%0d passed, %0d failed)", cycle, name, passed, failed);
   endtask
+
+  word_flip_e word_flips[4] = '{FlipOneWord, FlipParityBit, FlipTwoWords, FlipTwiceInWord};
 
   initial begin
     reset_models();
@@ -1765,6 +1884,11 @@ module tb_host;
     announce("test_record_fields");
     test_record_fields(1'b1);
     apply_reset();
+    foreach (word_flips[k]) begin
+      announce("test_retry_words");
+      test_retry_words(word_flips[k]);
+      apply_reset();
+    end
     announce("test_random");
     test_random();
     wait_cycles(10);

@@ -2,6 +2,7 @@
 ../../../rtl/cfg/small/ond_cfg_pkg.sv
 ../../../rtl/pkg/ond_pkg.sv
 ../../../rtl/regs/ond_ring_handover.sv
+../../../rtl/regs/ond_ring_scrub.sv
 ../../../rtl/regs/ond_ring_mgr.sv
 ../../../rtl/regs/ond_host_regs.sv
 ../../../rtl/regs/ond_host.sv
