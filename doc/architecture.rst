@@ -197,13 +197,32 @@ otherwise end the job with DESCRIPTOR or PERMISSION. The reserved words
 is checked once, on the hand-over register in the cycle of the accept, and a
 mismatch is kept for the job like a held word that fails.
 
-A retry reads the hand-over register again. Only the record fields have a
-checked second copy there, and the primary is written back from it. The
-descriptor words have one copy, because the prefetch buffer takes the next
-descriptor while the job runs. A flipped descriptor word therefore fails the
-retry as well, so the ring gets two FAULT records with detector 5 and the job
-runs from no flipped word. Keeping a second copy of the 128-byte descriptor,
-or fetching it again for the retry, was not done.
+A retry reads the hand-over register again, so its words are checked and
+repaired first (``ond_ring_scrub``). The register keeps a column word, the XOR
+of the 32 descriptor words, taken from the prefetch buffer with the job.
+Together with the word parity this is a row and column code: the parity names
+a failing word and the column word rebuilds it. When the sequencer returns a
+retryable FAULT, the scrub registers the failing words and the syndrome (the
+column word XOR the words as held) in one cycle and writes the repair back in
+the next, and the retry is offered in the cycle after that.
+
+- One failing word and an odd syndrome: the word is XORed with the syndrome.
+- One failing word and a zero syndrome: only the parity bit flipped, and it
+  is written again.
+- Anything else (two failing words, an even nonzero syndrome, or no failing
+  word with a nonzero syndrome) cannot be repaired. The retry is offered as it
+  is and ``job_fault_o`` is held from the cycle after its accept until its
+  result, so the sequencer ends it with FAULT and detector 5.
+
+We chose the repair over a second fetch because the prefetch buffer holds the
+next descriptor while the job runs, and a refetch would have had to drop it
+and wait on memory inside the recovery time. A second copy of the 128-byte
+descriptor would have cost 1,024 flops where the column word costs 32. The
+fault is raised only after the accept because the sequencer's job is active
+from then on, so the detection is charged to the retry and never counted as
+idle. Two bits flipped in one word pass the word parity but not the column
+word, so they fail the retry instead of running it. They are still not seen
+on a first attempt, which the sequencer checks by word parity only.
 
 The fields that the record needs while the job runs (ring, index, TAG and
 attempt) are held twice, the second copy inverted, each with its own parity
@@ -305,6 +324,10 @@ We check the last registers before the port:
   high its burst went out with all strobes low and the second attempt
   follows that burst's response. No other record is taken until then. A
   failure of the second attempt reports the record with SLVERR.
+- A record holds no data of the running job, so a failing record AW or W
+  register raises ``record_fault`` instead of ``err_dup``. It goes straight
+  to ``IDLE_FAULT_COUNT`` and never reaches the checker, and a job that runs
+  beside the record is not touched.
 - The W register holds data, strobes and WLAST with the check bits of one
   SECDED code over all three. A beat's staging check bits are checked as it
   leaves staging, where a single error is corrected, and the beat is encoded
@@ -321,7 +344,9 @@ residue of a store group               group leaves the queue      STORE XferMis
 pack copies                            every staged beat           STORE XferMismatch, err_dup
 AW register copies                     before and during AWVALID   AW dropped if not yet valid,
                                                                    a record is sent once more
-W register check bits                  every cycle of WVALID       strobes cut
+                                                                   and raises record_fault
+W register check bits                  every cycle of WVALID       strobes cut, record_fault and
+                                                                   SLVERR for a record beat
 staging write register copies          every staged beat           STORE XferMismatch, err_dup
 staged list counts                     every cycle                 err_dup, commit refused
 staging double error, read-back        before the first AW         commit detection, no AW

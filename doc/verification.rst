@@ -82,8 +82,10 @@ butterfly          every lane mode and the Montgomery multiplier against
 param_gen          table and constant generation and the chain-end checks
 agen               the layer schedule against a slot model
 dma                bursts, packing at every width, unaligned buffers, bus
-                   errors and abort drain against an AXI4 memory model
-host               registers, rings, round robin, records
+                   errors and abort drain against an AXI4 memory model,
+                   record AW retries alone and beside a commit
+host               registers, rings, round robin, records, the idle fault
+                   count, repair of the held words before a retry
 checker            evaluation, shadows and compares against a polynomial
                    model
 =================  ==========================================================
