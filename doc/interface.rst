@@ -407,21 +407,29 @@ from a flipped hand-over.
 
 The ring manager keeps the descriptor of a started job until its final
 record, with the parity of each 32-bit word from the fetch and a column word
-that is the XOR of all 32 words. A retry runs from these words and the
-descriptor is not fetched again. Before the retry is handed over, every word
-is checked against its parity and the column word is compared with the XOR
-of the words. The outcome is as follows.
+that is the XOR of all 32 words. It also keeps the ring's slot and set masks
+as they were at the first hand-over, under one parity bit, with a second
+copy under its own parity. A retry runs from these words and masks. The
+descriptor is not fetched again, and a write to ``RING_MASK`` between the
+attempts does not reach the retry. Before the retry is handed over, every
+word is checked against its parity, the column word is compared with the XOR
+of the words, and the masks are checked against their parity. The outcome is
+as follows.
 
 - Every check passes: the retry runs as usual.
 - Exactly one word fails its parity: the word is formed again from the
   column word and the other 31 words, and the retry runs from the repaired
   descriptor. If the column word agrees with the words, only the word's
   parity bit was wrong, and it is written again.
+- The masks fail their parity and the second copy passes its own: the masks
+  and their parity are written again from the copy. This is done beside a
+  word repair as well.
 - Any other failure (two or more words fail their parity, a repaired word
-  still fails it, or every word passes while the column word disagrees):
-  the retry is handed over with the hand-over fault raised. It ends with
-  FAULT and detector 5 before its commit, writes no byte of memory, and
-  its record (ATTEMPT 1) is the final record of the descriptor.
+  still fails it, every word passes while the column word disagrees, or the
+  masks and their copy both fail): the retry is handed over with the
+  hand-over fault raised. It ends with FAULT and detector 5 before its
+  commit, writes no byte of memory, and its record (ATTEMPT 1) is the final
+  record of the descriptor.
 
 These checks take at most four cycles after the first attempt's result and
 are part of the recovery time. A repair by itself changes no counter, because
