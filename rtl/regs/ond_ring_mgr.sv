@@ -143,6 +143,9 @@ module ond_ring_mgr
   logic                                         scrub_repair;
   logic       [  DescWords-1:0][          31:0] scrub_words;
   logic       [  DescWords-1:0]                 scrub_parity;
+  logic       [            7:0]                 scrub_slot_mask;
+  logic       [    NumSets-1:0]                 scrub_set_mask;
+  logic                                         scrub_masks_parity;
   logic                                         scrub_fail;
 
   // COMPLETION RING
@@ -509,7 +512,10 @@ module ond_ring_mgr
   always_ff @(posedge clk_i) begin
     if (scrub_repair) begin
       job_q.descriptor   <= descriptor_t'(scrub_words);
+      job_q.slot_mask    <= scrub_slot_mask;
+      job_q.set_mask     <= scrub_set_mask;
       job_parity_q.words <= scrub_parity;
+      job_parity_q.masks <= scrub_masks_parity;
     end
     if (offer_new) begin
       job_q.descriptor  <= descriptor_t'(pf_data_q);
@@ -556,21 +562,27 @@ module ond_ring_mgr
 
   // RETRY WORD CHECK
   ond_ring_scrub #(
-      .WordCount(DescWords)
+      .WordCount(DescWords),
+      .MaskWidth(8 + NumSets)
   ) u_scrub (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .load_i      (offer_new),
-      .load_words_i(pf_data_q),
-      .start_i     (result_valid_i && retry_now),
-      .offer_i     (offer_retry),
-      .words_i     (job_q.descriptor),
-      .parity_i    (job_parity_q.words),
-      .ready_o     (scrub_ready),
-      .repair_o    (scrub_repair),
-      .words_o     (scrub_words),
-      .parity_o    (scrub_parity),
-      .fail_o      (scrub_fail)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (offer_new),
+      .load_words_i  (pf_data_q),
+      .load_masks_i  ({ring_slot_mask_i[pf_ring_q], ring_set_mask_i[pf_ring_q]}),
+      .start_i       (result_valid_i && retry_now),
+      .offer_i       (offer_retry),
+      .words_i       (job_q.descriptor),
+      .parity_i      (job_parity_q.words),
+      .masks_i       ({job_q.slot_mask, job_q.set_mask}),
+      .masks_parity_i(job_parity_q.masks),
+      .ready_o       (scrub_ready),
+      .repair_o      (scrub_repair),
+      .words_o       (scrub_words),
+      .parity_o      (scrub_parity),
+      .masks_o       ({scrub_slot_mask, scrub_set_mask}),
+      .masks_parity_o(scrub_masks_parity),
+      .fail_o        (scrub_fail)
   );
 
   // A retry whose words could not be repaired is failed from the cycle after

@@ -432,14 +432,15 @@ module tb_host;
 
     image = memory_descriptor(descriptor_addr(ring, handed_job.index));
     if (handed_job.attempt && retry_words_flipped) begin
-      check(handed_job.descriptor != image, $sformatf(
-            "ring %0d index %0d: retry handed over with its flipped words", ring, handed_job.index));
+      check(handed_job.descriptor != image || handed_job.slot_mask != ring_mask_sw[ring][7:0]
+            || handed_job.set_mask != ring_mask_sw[ring][9:8], $sformatf(
+            "ring %0d index %0d: retry handed over as flipped", ring, handed_job.index));
     end else begin
       check(handed_job.descriptor == image, $sformatf(
             "ring %0d index %0d carries the descriptor now in memory", ring, handed_job.index));
+      check(handed_job.slot_mask == ring_mask_sw[ring][7:0], "job slot mask");
+      check(handed_job.set_mask == ring_mask_sw[ring][9:8], "job set mask");
     end
-    check(handed_job.slot_mask == ring_mask_sw[ring][7:0], "job slot mask");
-    check(handed_job.set_mask == ring_mask_sw[ring][9:8], "job set mask");
     check(!(stop_sw && cycle > stop_since + 2), "no job while STOP");
     check(!(fatal_model && cycle > fatal_since + 3), "no job while FATAL");
 
@@ -1672,16 +1673,19 @@ module tb_host;
 
   // RETRY WORD CHECK
   // One bit of a held command word, of its word parity, of two command
-  // words, or two bits of one command word, are flipped while the first
-  // attempt runs, which ends with a retryable FAULT. One flipped word or
-  // parity bit must be repaired before the retry is handed over. The other
-  // two must hand the retry over as it is, with job_fault_o raised from the
-  // cycle after its accept until its result.
+  // words, two bits of one command word, one mask bit, or one mask bit and
+  // one bit of the mask copy, are flipped while the first attempt runs, which
+  // ends with a retryable FAULT. One flipped word, parity bit or mask must be
+  // repaired before the retry is handed over. The others must hand the retry
+  // over as it is, with job_fault_o raised from the cycle after its accept
+  // until its result.
   typedef enum int {
     FlipOneWord,
     FlipParityBit,
     FlipTwoWords,
-    FlipTwiceInWord
+    FlipTwiceInWord,
+    FlipMask,
+    FlipMaskAndCopy
   } word_flip_e;
 
   int unsigned retry_accept_cycle;
@@ -1714,10 +1718,12 @@ module tb_host;
     int unsigned                       second;
     int unsigned                       bit_a;
     int unsigned                       bit_b;
+    int unsigned                       mask_bit;
+    logic        [      8+NumSets-1:0] copy;
     int unsigned                       fetches_before;
     bit                                fail;
     string                             what;
-    fail = how inside {FlipTwoWords, FlipTwiceInWord};
+    fail = how inside {FlipTwoWords, FlipTwiceInWord, FlipMaskAndCopy};
     what = $sformatf("retry words, %s", how.name());
     cpl_setup(64'h0000_000F_0000_0000, 4);
     ring_setup(3, 64'h0000_0000_C300_0000, 2,
@@ -1743,6 +1749,20 @@ module tb_host;
       force u_dut.u_ring_mgr.job_parity_q.words = parity;
       #1;
       release u_dut.u_ring_mgr.job_parity_q.words;
+    end else if (how inside {FlipMask, FlipMaskAndCopy}) begin
+      value = u_dut.u_ring_mgr.job_q;
+      mask_bit = random_below(8 + NumSets);
+      if (mask_bit < 8) value.slot_mask[mask_bit] = ~value.slot_mask[mask_bit];
+      else value.set_mask[mask_bit-8] = ~value.set_mask[mask_bit-8];
+      force u_dut.u_ring_mgr.job_q = value;
+      if (how == FlipMaskAndCopy) begin
+        copy = u_dut.u_ring_mgr.u_scrub.masks_copy_n_q;
+        copy[random_below(8 + NumSets)] ^= 1'b1;
+        force u_dut.u_ring_mgr.u_scrub.masks_copy_n_q = copy;
+      end
+      #1;
+      release u_dut.u_ring_mgr.job_q;
+      release u_dut.u_ring_mgr.u_scrub.masks_copy_n_q;
     end else begin
       value = u_dut.u_ring_mgr.job_q;
       words = value.descriptor;
@@ -1773,6 +1793,8 @@ module tb_host;
       words = image;
       for (int unsigned word = 0; word < DescWords; word++) parity_want[word] = ^words[word];
       check(u_dut.u_ring_mgr.job_parity_q.words == parity_want, {what, ": word parity repaired"});
+      check(u_dut.u_ring_mgr.job_parity_q.masks == ^{ring_mask_sw[3][7:0], ring_mask_sw[3][9:8]},
+            {what, ": mask parity repaired"});
     end
     check_counters(what);
     lite_write(ring_addr("OND_RING_CTRL", 3), 0);
@@ -1785,7 +1807,9 @@ module tb_host;
     $display("cycle %0d: %s (%0d passed, %0d failed)", cycle, name, passed, failed);
   endtask
 
-  word_flip_e word_flips[4] = '{FlipOneWord, FlipParityBit, FlipTwoWords, FlipTwiceInWord};
+  word_flip_e word_flips[6] = '{
+      FlipOneWord, FlipParityBit, FlipTwoWords, FlipTwiceInWord, FlipMask, FlipMaskAndCopy
+  };
 
   initial begin
     reset_models();
