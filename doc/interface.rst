@@ -139,6 +139,11 @@ Where requests meet, the outcome is as follows.
   withdraw the job.
 - ``HALT_ON_ERROR`` halts the ring after every error record, also after a
   first attempt that is retried; the retry still runs.
+- ``CTRL.STOP`` and FATAL hold back a retry that has not been handed over,
+  and it is handed over once both are clear. A retry held this way is not a
+  running job, so ``STATUS.IDLE`` and ``STATUS.STOPPED`` are set while it
+  waits, once the first attempt's record has been written. A reset then
+  drops the retry, and its descriptor has only the first attempt's record.
 - A descriptor-fetch error record takes TAG from the fetched header and is
   written at the next job boundary, so ``RING_CONS`` never passes a job that
   has not run.
