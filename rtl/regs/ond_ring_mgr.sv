@@ -720,8 +720,14 @@ module ond_ring_mgr
   assign record_written_o = rec_done_i && !fatal_set;
   assign halt_event_o = |halt_set;
   assign fatal_event_o = fatal_set;
-  // A descriptor waiting in the buffer is neither a job nor a transaction
-  assign busy_o = !(pf_state_q inside {PfIdle, PfReady}) || job_active_q || (rec_count != '0);
+  // A descriptor waiting in the buffer is neither a job nor a transaction,
+  // and neither is a retry that STOP or FATAL holds back, so software that
+  // waits for STOPPED before a reset is not kept waiting by it
+  logic retry_held;
+
+  assign retry_held = retry_pending_q && !job_valid_q && (stop_i || fatal_q);
+  assign busy_o = !(pf_state_q inside {PfIdle, PfReady}) || (job_active_q && !retry_held)
+      || (rec_count != '0);
   assign ring_cons_o = cons_q;
   assign ring_halted_o = halted_q;
   assign cpl_prod_o = cpl_prod_q;
@@ -765,6 +771,7 @@ module ond_ring_mgr
   `OND_ASSERT(SecondFailureKept, pf_second && !pf_drop |=> (pf_final_q && (pf_state_q == PfReady)))
   `OND_ASSERT(FinalNotOffered, pf_final_q |-> !offer_new)
   `OND_ASSERT(RetryAfterWordCheck, offer_retry |-> scrub_ready)
+  `OND_ASSERT(HeldRetryNotOffered, retry_held |-> !offer_retry)
   `OND_ASSERT(RepairOnlyBetweenAttempts, scrub_repair |-> (retry_pending_q && !job_valid_q))
   `OND_ASSERT(ClaimNotWithResult, claim_release |-> !(offer_new || fetch_error_done))
   `OND_ASSERT_KNOWN(DescFaultKnown, 1'b1, desc_fault_i)

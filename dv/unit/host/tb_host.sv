@@ -1114,6 +1114,7 @@ module tb_host;
     set_stop(1'b1);
     wait_cycles(300);
     check(!handed.exists(key_of(0, ring_prod_sw[0] - 16'd1, 1)), "no retry while STOP");
+    expect_read(reg_addr("OND_STATUS"), 32'h3, "IDLE and STOPPED while STOP holds a retry");
     set_stop(1'b0);
     drain("retry after STOP");
     check(handed.exists(key_of(0, ring_prod_sw[0] - 16'd1, 1)), "retry runs after STOP");
