@@ -209,8 +209,12 @@ the next, and the retry is offered in the cycle after that.
 - One failing word and an odd syndrome: the word is XORed with the syndrome.
 - One failing word and a zero syndrome: only the parity bit flipped, and it
   is written again.
-- Anything else (two failing words, an even nonzero syndrome, or no failing
-  word with a nonzero syndrome) cannot be repaired. The retry is offered as it
+- Masks that fail their parity while their inverted copy passes its own are
+  written again from the copy, beside any word repair. The copy is taken
+  with the job, so the retry keeps the masks of the first attempt.
+- Anything else (two failing words, an even nonzero syndrome, no failing
+  word with a nonzero syndrome, or masks and copy both failing) cannot be
+  repaired. The retry is offered as it
   is and ``job_fault_o`` is held from the cycle after its accept until its
   result, so the sequencer ends it with FAULT and detector 5.
 

@@ -264,9 +264,10 @@ were reviewed in the same way before they were built.
 Review of the release code
 --------------------------
 
-A code review of the engine before release found the five faults below in
-the RTL. Each was fixed against the interface document, and each has a
-directed top-level test that runs in both builds.
+A code review of the engine before release found the five faults C1 to C5
+below in the RTL. Each was fixed against the interface document, and each has
+a directed top-level test that runs in both builds. C6 and C7 were listed as
+known issues of the release and were fixed later in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -327,6 +328,29 @@ directed top-level test that runs in both builds.
        ring manager's values and sent once more, counting in
        IDLE_FAULT_COUNT. Only a second failure gives the FATAL outcome.
      - fault_record_aw
+   * - C6
+     - A flip of a descriptor word in the hand-over register fails the job
+       with FAULT and detector 5. On a ring with RETRY the retry reads the
+       same register and fails the same way, because the descriptor words
+       are held once.
+     - medium
+     - The register keeps a column word, the XOR of the 32 words, and a
+       checked copy of the masks. Before a retry is offered the ring manager
+       repairs one failing word, or its parity bit, from the column word, and
+       failing masks from their copy. Any other pattern hands the retry over
+       with the job fault raised, so it ends with FAULT and detector 5 before
+       its commit.
+     - fault_handover_retry, unit host (test_retry_words)
+   * - C7
+     - A record AW or W register check fires while the next job runs. The
+       DMA reported it on its duplicate detector, so the checker charged it
+       to that job, which ended with FAULT and lost its store.
+     - medium
+     - Record path detections leave the DMA on their own output and count
+       only in IDLE_FAULT_COUNT. The record follows its retry rule and the
+       running job finishes normally.
+     - fault_record_aw_running, fault_record_aw, unit dma (record retry
+       beside a commit), unit host (test_idle_fault_count)
 
 Review of the sampler plan
 --------------------------
