@@ -267,7 +267,8 @@ Review of the release code
 A code review of the engine before release found the five faults C1 to C5
 below in the RTL. Each was fixed against the interface document, and each has
 a directed top-level test that runs in both builds. C6 and C7 were listed as
-known issues of the release and were fixed later in the same way.
+known issues of the release, C8 was found while testing their fixes, and all
+three were fixed in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -351,6 +352,15 @@ known issues of the release and were fixed later in the same way.
        running job finishes normally.
      - fault_record_aw_running, fault_record_aw, unit dma (record retry
        beside a commit), unit host (test_idle_fault_count)
+   * - C8
+     - STOP is set while a retry is pending. STOP holds the retry back, but
+       the ring manager still counted it as a running job, so STATUS never
+       read STOPPED and software waiting for it before a reset waited for
+       ever.
+     - medium
+     - A retry held back by STOP or FATAL is not a running job, so IDLE and
+       STOPPED are set while it waits. Clearing STOP hands it over.
+     - fault_retry_stopped, unit host (test_retry)
 
 Review of the sampler plan
 --------------------------
