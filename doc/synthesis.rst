@@ -213,8 +213,9 @@ and 77 ps in the large build. Synthesis gives the same result for the same
 source, but the report slacks move by up to about 250 ps after small RTL
 changes, also in units whose RTL did not change. Areas are in square
 micrometres and include the macros. A unit's worst path is the worst path that
-ends in it, so it may start in another unit. Both tables are of the RTL as it
-stands.
+ends in it, so it may start in another unit. Both tables are of the RTL
+before the ring manager's retry word check and the DMA's record detection
+output. The whole design was not synthesized again after them.
 
 Small build, measured by ``make synth-small``:
 
@@ -299,14 +300,15 @@ whole.
 
 Measured by ``make pnr-all`` (one unit: ``make pnr PNR_BUILD=<build>
 PNR_UNIT=<module>``) and, for equivalence, ``make equiv-pnr`` (one unit: ``make
-equiv-unit`` with the same settings), on the RTL as it stands. Every row has
+equiv-unit`` with the same settings), on the RTL that the notes below the table
+give for each row. Every row has
 every net routed and no router DRC violation. Slacks are in ps (WC the slow
 corner, BC the fast one), and area includes the macros.
 
 =====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
 build  unit                cells    macros  area µm²   setup WC  setup BC  hold WC  hold BC  equivalence
 =====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
-small  ``ond_host``         18,729       0    2,626.3    +420.6   +1238.5    +55.3    +12.1  proved
+small  ``ond_host``         23,497       0    3,272.7    +364.8   +1210.4    +53.4    +10.4  proved
 small  ``ond_dma``          41,283       6    7,069.4    +324.0   +1101.0    +42.3     +6.2  unfinished
 small  ``ond_seq``          30,987       0    4,198.3    +660.7   +1091.1    +35.9     +3.4  proved
 small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44.2     +6.7  proved
@@ -314,7 +316,7 @@ small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42
 small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved
 small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved
 small  ``ond_checker``      45,939       0    6,555.6    +535.7   +1023.8    +39.9     +4.7  proved
-large  ``ond_host``         18,990       0    2,653.1    +420.8   +1233.2    +56.7    +12.8  proved
+large  ``ond_host``         23,632       0    3,288.6    +460.2   +1236.0    +54.3    +11.6  proved
 large  ``ond_dma``          89,570       9   13,807.4    +316.1    +999.3    +58.0     +9.2  unfinished
 large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved
 large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42.1     +6.0  proved
@@ -327,8 +329,8 @@ large  ``ond_chk_group``    59,129       0    8,331.3    +559.4   +1034.1    +35
 The units were laid out in two groups, because the ring manager, the sequencer
 and the RAM wrapper of the twiddle store changed last. The other ten units were
 laid out on RTL that differs from the final RTL only in those files, and every
-routed unit but the two DMA units is proved equal to the final RTL. Each proof runs with ``rst_ni``
-low in the first cycle, and every unknown of the reference is matched, none
+routed unit but the two DMA units is proved equal to the final RTL. Each proof
+runs with ``rst_ni`` low in the first cycle, and every unknown of the reference is matched, none
 taken as don't care. The references of the ring manager, sequencer, parameter
 generator and checker hold unknowns (the unreachable default of a select), and
 their netlists agree whatever value those take. The two DMA proofs had not
@@ -337,6 +339,15 @@ because the check could not use the inner stages of synthesis as hints (their
 netlists name the staging macro, which the hint reader does not know). A run
 of both that took the reference's unknowns as don't care had been stopped
 unfinished after 45 minutes as well.
+
+The two ``ond_host`` rows were laid out and proved again after the ring manager
+took the check and repair of the held descriptor before a retry (``make pnr``
+and ``make equiv-unit`` with ``PNR_UNIT=ond_host``). The proofs matched every
+unknown and took 72 s (small) and 90 s (large). The check adds about 4,700
+cells and 640 µm² to the unit, most of it the XOR trees over the 1,024 held
+bits and the write-back into the hand-over register. The DMA rows are of the
+RTL before the DMA's record detection moved to its own output (one register
+and one port), and the DMA was not laid out again.
 
 The large DMA needed three attempts. At 25% utilization and 0.50 placement
 density it missed hold at BC by 2.8 ps, at 20% and 0.45 by 1.3 ps, and it passes
@@ -349,7 +360,8 @@ unknown of the reference matched (small 214 s, large 767 s), and ``make gls
 flips`` runs ``param_and_multiply`` on each synthesized netlist from unknown
 values, with every control output known at the reset release, and detects one
 flip of each kind of check copy (address generator, sequencer pipeline, DMA
-burst and pack) in each netlist.
+burst and pack) in each netlist. Both were run on the RTL before the retry
+word check and the record detection output, and not again after them.
 
 Not done: layout of the whole engine at full size, and timing simulation with
 extracted delays.

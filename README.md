@@ -55,10 +55,13 @@ select the configuration package.
   passed every check, so a detection before the commit leaves memory
   untouched and the job can be retried.
 - Parity over the job hand-over from the prefetch buffer to the sequencer in
-  every cycle, and checked copies of the fields a completion record needs.
+  every cycle, and checked copies of the fields a completion record needs. A
+  retry runs from held descriptor words that a column word repairs, so one
+  flipped word does not cost the retry.
 - A descriptor whose fetch fails twice gets a FETCH_FAULT record instead of
   being fetched again without end, and a completion record whose address
-  fails its check is formed again and sent once more.
+  fails its check is formed again and sent once more, counted apart from any
+  running job.
 - No AXI4 VALID is withdrawn after a detected fault: a held request waits for
   its handshake and an accepted write burst gets all its beats, with strobes
   low.
@@ -176,9 +179,11 @@ random register and RAM state before reset (`make test`).
 | each synthesized build equal to its RTL | proved for both, every unknown of the reference matched | `make equiv` |
 | multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass in both builds, control outputs known at the reset release | `make gls flips` |
 
-Every figure above is of the RTL as it stands. The large build's butterfly
-array and checker are laid out at reduced size (one lane, one lane group),
-and its DMA and scratchpad, which are over 40,000 cells, are laid out whole.
+Every figure above is of the RTL as it stands, except those that the known
+issues name as taken before the retry word check and the record detection
+output. The large build's butterfly array and checker are laid out at reduced
+size (one lane, one lane group), and its DMA and scratchpad, which are over
+40,000 cells, are laid out whole.
 The per-unit figures are in `doc/synthesis.rst`, and the verification
 figures in `doc/verification.rst`.
 
@@ -217,13 +222,17 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
   the equivalence proofs of the two routed DMA units had not finished: with
   every unknown matched they were still searching after 32 minutes of a
   90-minute budget when the release was checked (`make equiv-pnr`).
-- A job whose hand-over held a flipped descriptor word fails with FAULT and,
-  on a ring with RETRY, its retry fails the same way, because the descriptor
-  words are held once. The job is never run from the flipped word.
 - The DMA's write side keeps one open record, so the ring manager issues
   completion records one at a time.
-- A completion record whose address check fires while the next job runs may
-  be charged to that job instead of `IDLE_FAULT_COUNT`. No test covers it.
+- Word parity cannot see two flipped bits of one descriptor word in the
+  hand-over register. Such a double flip in the hand-over cycle of a first
+  attempt runs the job from the flipped word, because the column word is
+  checked only before a retry.
+- The ring manager's retry word check and the DMA's record detection output
+  were added after the whole-design synthesis, coverage, mutant and
+  gate-level figures above and after the DMA's layout. Those were not run
+  again. The host unit's layout and equivalence, the targets, the fault tests
+  and the ring proof were run on the final RTL.
 - Single ECC errors are corrected and counted but not written back, so two
   upsets in one long-lived word become a double error.
 - The ring proof is bounded (depth 24) at two rings and small index widths;
