@@ -97,7 +97,8 @@ module ond_ring_scrub #(
   // REPAIR
   // A single failing word with an odd syndrome is put right by the syndrome.
   // A single failing word with a zero syndrome means the parity bit flipped.
-  // Every other pattern names no word that can be trusted.
+  // Every other word pattern names no word that can be trusted. Failing
+  // masks are taken from the copy when the copy holds.
   logic one_bad;
   logic syndrome_zero;
   logic fix_word;
