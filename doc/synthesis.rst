@@ -249,6 +249,18 @@ unit              cells    area      slack (ps)  worst path
 whole design      350,995  86,331.3       −27.8  as ``u_checker``
 ================  =======  ========  ==========  ==========================================================
 
+After the ring manager's retry word check and the DMA's record detection
+output, ``make synth-small`` and ``make synth-large`` were run once more on the
+final RTL. The host unit then has 19,705 cells, 2,959.0 µm² and +319.8 ps
+(``u_ring_mgr/pf_index_q`` to ``cpl_claim_q``) in the small build, and 18,946
+cells, 2,963.9 µm² and +376.1 ps (``u_ring_mgr/pf_ring_addr_copy_q`` to
+``pf_addr_q``) in the large build. The whole design had +124.5 ps in the small
+build (a checker group's ``fill_q``) and +140.5 ps in the large build (lane 3
+``early_q``), so the large build had no failing endpoint in that run. The
+Horner lane accumulator was not changed, and by the movement described above
+we do not take that run as a fix of its path. The other rows of the tables were
+not updated from these runs.
+
 Failing paths
 -------------
 

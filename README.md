@@ -218,6 +218,9 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
   or more (`make synth-small`, +150.1 ps). The layout of every unit, the
   large lane group included, meets the clock at both corners, and no timing
   exception was added. `doc/synthesis.rst` has the figures and the fix we see.
+  A later run on the RTL with the retry word check met the clock in both
+  builds (large +140.5 ps, small +124.5 ps, `make synth`), with the loop
+  unchanged, so we keep this entry.
 - Release 1.0 is not tagged, because of the timing miss above and because
   the equivalence proofs of the two routed DMA units had not finished: with
   every unknown matched they were still searching after 32 minutes of a
