@@ -232,10 +232,12 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
   attempt runs the job from the flipped word, because the column word is
   checked only before a retry.
 - The ring manager's retry word check and the DMA's record detection output
-  were added after the whole-design synthesis, coverage, mutant and
+  were added after the coverage, mutant, whole-design equivalence and
   gate-level figures above and after the DMA's layout. Those were not run
-  again. The host unit's layout and equivalence, the targets, the fault tests
-  and the ring proof were run on the final RTL.
+  again. The host unit's layout and equivalence, the targets, the fault
+  tests, the ring proof and one whole-design synthesis of each build (timing
+  entry above) were run on the final RTL. The synthesis row of the table
+  above is of the earlier run.
 - Single ECC errors are corrected and counted but not written back, so two
   upsets in one long-lived word become a double error.
 - The ring proof is bounded (depth 24) at two rings and small index widths;
