@@ -138,6 +138,15 @@ module ond_ring_mgr
   index_t                                       job_index;
   logic       [           15:0]                 job_tag;
   logic                                         job_attempt;
+  logic                                         handover_fault;
+  logic                                         scrub_ready;
+  logic                                         scrub_repair;
+  logic       [  DescWords-1:0][          31:0] scrub_words;
+  logic       [  DescWords-1:0]                 scrub_parity;
+  logic       [            7:0]                 scrub_slot_mask;
+  logic       [    NumSets-1:0]                 scrub_set_mask;
+  logic                                         scrub_masks_parity;
+  logic                                         scrub_fail;
 
   // COMPLETION RING
   index_t                                       cpl_claim_q;  // entries reserved
@@ -250,8 +259,8 @@ module ond_ring_mgr
       && !pf_resp_q[1] && !job_active_q && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth))
       && (pf_need_two ? room_two_q : room_one_q);
 
-  assign offer_retry = retry_pending_q && !job_valid_q && !stop_i && !fatal_q && job_ready_i
-      && (rec_count < rec_ptr_t'(RecordDepth));
+  assign offer_retry = retry_pending_q && scrub_ready && !job_valid_q && !stop_i && !fatal_q
+      && job_ready_i && (rec_count < rec_ptr_t'(RecordDepth));
 
   // The fetch error record skips the sequencer but waits for the job
   // boundary. Its record then follows the record of the entry before it on
@@ -501,6 +510,13 @@ module ond_ring_mgr
   logic job_restore;
 
   always_ff @(posedge clk_i) begin
+    if (scrub_repair) begin
+      job_q.descriptor   <= descriptor_t'(scrub_words);
+      job_q.slot_mask    <= scrub_slot_mask;
+      job_q.set_mask     <= scrub_set_mask;
+      job_parity_q.words <= scrub_parity;
+      job_parity_q.masks <= scrub_masks_parity;
+    end
     if (offer_new) begin
       job_q.descriptor  <= descriptor_t'(pf_data_q);
       job_q.ring        <= 2'(pf_ring_q);
@@ -541,8 +557,39 @@ module ond_ring_mgr
       .tag_o            (job_tag),
       .attempt_o        (job_attempt),
       .restore_o        (job_restore),
-      .fault_o          (job_fault_o)
+      .fault_o          (handover_fault)
   );
+
+  // RETRY WORD CHECK
+  ond_ring_scrub #(
+      .WordCount(DescWords),
+      .MaskWidth(8 + NumSets)
+  ) u_scrub (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (offer_new),
+      .load_words_i  (pf_data_q),
+      .load_masks_i  ({ring_slot_mask_i[pf_ring_q], ring_set_mask_i[pf_ring_q]}),
+      .start_i       (result_valid_i && retry_now),
+      .offer_i       (offer_retry),
+      .words_i       (job_q.descriptor),
+      .parity_i      (job_parity_q.words),
+      .masks_i       ({job_q.slot_mask, job_q.set_mask}),
+      .masks_parity_i(job_parity_q.masks),
+      .ready_o       (scrub_ready),
+      .repair_o      (scrub_repair),
+      .words_o       (scrub_words),
+      .parity_o      (scrub_parity),
+      .masks_o       ({scrub_slot_mask, scrub_set_mask}),
+      .masks_parity_o(scrub_masks_parity),
+      .fail_o        (scrub_fail)
+  );
+
+  // A retry whose words could not be repaired is failed from the cycle after
+  // its accept, when the sequencer holds it, so the detection is charged to
+  // the retry and never counted as idle
+  assign job_fault_o = handover_fault
+      || (scrub_fail && job_active_q && !job_valid_q && !retry_pending_q);
 
   assign job_valid_o  = job_valid_q;
   assign job_o        = job_q;
@@ -673,8 +720,14 @@ module ond_ring_mgr
   assign record_written_o = rec_done_i && !fatal_set;
   assign halt_event_o = |halt_set;
   assign fatal_event_o = fatal_set;
-  // A descriptor waiting in the buffer is neither a job nor a transaction
-  assign busy_o = !(pf_state_q inside {PfIdle, PfReady}) || job_active_q || (rec_count != '0);
+  // A descriptor waiting in the buffer is neither a job nor a transaction,
+  // and neither is a retry that STOP or FATAL holds back, so software that
+  // waits for STOPPED before a reset is not kept waiting by it
+  logic retry_held;
+
+  assign retry_held = retry_pending_q && !job_valid_q && (stop_i || fatal_q);
+  assign busy_o = !(pf_state_q inside {PfIdle, PfReady}) || (job_active_q && !retry_held)
+      || (rec_count != '0);
   assign ring_cons_o = cons_q;
   assign ring_halted_o = halted_q;
   assign cpl_prod_o = cpl_prod_q;
@@ -717,6 +770,9 @@ module ond_ring_mgr
   `OND_ASSERT(FaultyDescriptorDropped, pf_discard_fault |=> (pf_state_q == PfIdle))
   `OND_ASSERT(SecondFailureKept, pf_second && !pf_drop |=> (pf_final_q && (pf_state_q == PfReady)))
   `OND_ASSERT(FinalNotOffered, pf_final_q |-> !offer_new)
+  `OND_ASSERT(RetryAfterWordCheck, offer_retry |-> scrub_ready)
+  `OND_ASSERT(HeldRetryNotOffered, retry_held |-> !offer_retry)
+  `OND_ASSERT(RepairOnlyBetweenAttempts, scrub_repair |-> (retry_pending_q && !job_valid_q))
   `OND_ASSERT(ClaimNotWithResult, claim_release |-> !(offer_new || fetch_error_done))
   `OND_ASSERT_KNOWN(DescFaultKnown, 1'b1, desc_fault_i)
   `OND_ASSERT_KNOWN(JobKnown, job_valid_o, job_o.ring)

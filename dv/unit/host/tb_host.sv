@@ -91,6 +91,7 @@ module tb_host;
   logic                            idle_fault;
   logic                            idle_fault_direct = 1'b0;
   logic                            idle_fault_random = 1'b0;
+  logic                            record_fault = 1'b0;
   logic        [             15:0] progress_limit;
   logic                            irq;
 
@@ -135,6 +136,7 @@ module tb_host;
       .result_i        (result),
       .engine_idle_i   (engine_idle),
       .idle_fault_i    (idle_fault),
+      .record_fault_i  (record_fault),
       .progress_limit_o(progress_limit),
       .irq_o           (irq)
   );
@@ -412,6 +414,8 @@ module tb_host;
     return {ring, index, attempt};
   endfunction
 
+  bit retry_words_flipped = 1'b0;  // the retry must be failed, not repaired
+
   function automatic void check_handover(job_t handed_job);
     key_t        key;
     int          ring;
@@ -427,10 +431,16 @@ module tb_host;
     jobs_handed++;
 
     image = memory_descriptor(descriptor_addr(ring, handed_job.index));
-    check(handed_job.descriptor == image, $sformatf(
-          "ring %0d index %0d carries the descriptor now in memory", ring, handed_job.index));
-    check(handed_job.slot_mask == ring_mask_sw[ring][7:0], "job slot mask");
-    check(handed_job.set_mask == ring_mask_sw[ring][9:8], "job set mask");
+    if (handed_job.attempt && retry_words_flipped) begin
+      check(handed_job.descriptor != image || handed_job.slot_mask != ring_mask_sw[ring][7:0]
+            || handed_job.set_mask != ring_mask_sw[ring][9:8], $sformatf(
+            "ring %0d index %0d: retry handed over as flipped", ring, handed_job.index));
+    end else begin
+      check(handed_job.descriptor == image, $sformatf(
+            "ring %0d index %0d carries the descriptor now in memory", ring, handed_job.index));
+      check(handed_job.slot_mask == ring_mask_sw[ring][7:0], "job slot mask");
+      check(handed_job.set_mask == ring_mask_sw[ring][9:8], "job set mask");
+    end
     check(!(stop_sw && cycle > stop_since + 2), "no job while STOP");
     check(!(fatal_model && cycle > fatal_since + 3), "no job while FATAL");
 
@@ -813,6 +823,9 @@ module tb_host;
       idle_fault_model++;
       idle_fault_pulses++;
     end
+    if (rst_n && record_fault) begin
+      idle_fault_model++;
+    end
     idle_fault_random <= (idle_fault_percent != 0) && chance(idle_fault_percent);
   end
 
@@ -1101,6 +1114,7 @@ module tb_host;
     set_stop(1'b1);
     wait_cycles(300);
     check(!handed.exists(key_of(0, ring_prod_sw[0] - 16'd1, 1)), "no retry while STOP");
+    expect_read(reg_addr("OND_STATUS"), 32'h3, "IDLE and STOPPED while STOP holds a retry");
     set_stop(1'b0);
     drain("retry after STOP");
     check(handed.exists(key_of(0, ring_prod_sw[0] - 16'd1, 1)), "retry runs after STOP");
@@ -1414,6 +1428,33 @@ module tb_host;
     check(idle_fault_model == 12, $sformatf("12 idle faults pulsed (%0d)", idle_fault_model));
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 12, "IDLE_FAULT_COUNT counts pulses");
 
+    // record path detections, alone and in the same cycle as the others
+    @(posedge clk) record_fault <= 1'b1;
+    @(posedge clk) record_fault <= 1'b0;
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 13, "IDLE_FAULT_COUNT counts a record detection");
+    @(posedge clk) begin
+      record_fault      <= 1'b1;
+      idle_fault_direct <= 1'b1;
+    end
+    @(posedge clk) begin
+      record_fault      <= 1'b0;
+      idle_fault_direct <= 1'b0;
+    end
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 15, "IDLE_FAULT_COUNT takes two in one cycle");
+    @(negedge clk);
+    force u_dut.fetch_fault = 1'b1;
+    force u_dut.idle_fault_i = 1'b1;
+    force u_dut.record_fault_i = 1'b1;
+    @(negedge clk);
+    release u_dut.fetch_fault;
+    release u_dut.idle_fault_i;
+    release u_dut.record_fault_i;
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 18, "IDLE_FAULT_COUNT takes three in one cycle");
+    idle_fault_model = 18;
+
     // the count stops at all ones
     @(negedge clk);
     force u_dut.u_regs.idle_fault_count_q = 32'hFFFF_FFFD;
@@ -1425,6 +1466,17 @@ module tb_host;
     @(posedge clk) idle_fault_direct <= 1'b0;
     wait_cycles(2);
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 32'hFFFF_FFFF, "IDLE_FAULT_COUNT saturates");
+    @(posedge clk) begin
+      record_fault      <= 1'b1;
+      idle_fault_direct <= 1'b1;
+    end
+    @(posedge clk) begin
+      record_fault      <= 1'b0;
+      idle_fault_direct <= 1'b0;
+    end
+    wait_cycles(2);
+    expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 32'hFFFF_FFFF,
+                "IDLE_FAULT_COUNT stays saturated with two at once");
     apply_reset();
     wait_cycles(2);
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 0, "IDLE_FAULT_COUNT after reset");
@@ -1620,10 +1672,145 @@ module tb_host;
     cpl_consume_all();
   endtask
 
+  // RETRY WORD CHECK
+  // One bit of a held command word, of its word parity, of two command
+  // words, two bits of one command word, one mask bit, or one mask bit and
+  // one bit of the mask copy, are flipped while the first attempt runs, which
+  // ends with a retryable FAULT. One flipped word, parity bit or mask must be
+  // repaired before the retry is handed over. The others must hand the retry
+  // over as it is, with job_fault_o raised from the cycle after its accept
+  // until its result.
+  typedef enum int {
+    FlipOneWord,
+    FlipParityBit,
+    FlipTwoWords,
+    FlipTwiceInWord,
+    FlipMask,
+    FlipMaskAndCopy
+  } word_flip_e;
+
+  int unsigned retry_accept_cycle;
+  int unsigned retry_result_seen;
+  int unsigned retry_fault_first;
+  int unsigned retry_fault_last;
+  int unsigned retry_fault_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && job_valid && job_ready && job.attempt) retry_accept_cycle = cycle;
+    if (rst_n && result_valid && seq_job.attempt) retry_result_seen = cycle;
+    if (rst_n && u_dut.job_fault_o) begin
+      if (retry_fault_cycles == 0) retry_fault_first = cycle;
+      retry_fault_last = cycle;
+      retry_fault_cycles++;
+    end
+  end
+
+  task automatic test_retry_words(word_flip_e how);
+    localparam int unsigned DescWords = DescriptorBytes / 4;
+    localparam int unsigned FirstCommandWord = 4;
+    localparam int unsigned CommandWords = DescWords - FirstCommandWord;
+    logic        [DescWords-1:0][31:0] words;
+    logic        [DescWords-1:0]       parity;
+    logic        [DescWords-1:0]       parity_want;
+    job_t                              value;
+    descriptor_t                       image;
+    logic        [             15:0] index;
+    int unsigned                       first;
+    int unsigned                       second;
+    int unsigned                       bit_a;
+    int unsigned                       bit_b;
+    int unsigned                       mask_bit;
+    logic        [      8+NumSets-1:0] copy;
+    int unsigned                       fetches_before;
+    bit                                fail;
+    string                             what;
+    fail = how inside {FlipTwoWords, FlipTwiceInWord, FlipMaskAndCopy};
+    what = $sformatf("retry words, %s", how.name());
+    cpl_setup(64'h0000_000F_0000_0000, 4);
+    ring_setup(3, 64'h0000_0000_C300_0000, 2,
+               constant("OND_RING_CTRL_ENABLE") | constant("OND_RING_CTRL_RETRY"));
+    index = ring_prod_sw[3];
+    fetches_before = fetches;
+    ring_push(3, 1, ErrFault, ErrNone, 1'b1, 200);
+    while (!seq_busy) @(posedge clk);
+    wait_cycles(5);
+    first = FirstCommandWord + random_below(CommandWords);
+    second = FirstCommandWord + (first - FirstCommandWord + 1 + random_below(CommandWords - 1))
+        % CommandWords;
+    bit_a = random_below(32);
+    bit_b = (bit_a + 1 + random_below(31)) % 32;
+    retry_words_flipped = fail;
+    retry_fault_cycles = 0;
+    retry_accept_cycle = 0;
+    retry_result_seen = 0;
+    @(negedge clk);
+    if (how == FlipParityBit) begin
+      parity = u_dut.u_ring_mgr.job_parity_q.words;
+      parity[first] = ~parity[first];
+      force u_dut.u_ring_mgr.job_parity_q.words = parity;
+      #1;
+      release u_dut.u_ring_mgr.job_parity_q.words;
+    end else if (how inside {FlipMask, FlipMaskAndCopy}) begin
+      value = u_dut.u_ring_mgr.job_q;
+      mask_bit = random_below(8 + NumSets);
+      if (mask_bit < 8) value.slot_mask[mask_bit] = ~value.slot_mask[mask_bit];
+      else value.set_mask[mask_bit-8] = ~value.set_mask[mask_bit-8];
+      force u_dut.u_ring_mgr.job_q = value;
+      if (how == FlipMaskAndCopy) begin
+        copy = u_dut.u_ring_mgr.u_scrub.masks_copy_n_q;
+        copy[random_below(8 + NumSets)] ^= 1'b1;
+        force u_dut.u_ring_mgr.u_scrub.masks_copy_n_q = copy;
+      end
+      #1;
+      release u_dut.u_ring_mgr.job_q;
+      release u_dut.u_ring_mgr.u_scrub.masks_copy_n_q;
+    end else begin
+      value = u_dut.u_ring_mgr.job_q;
+      words = value.descriptor;
+      words[first][bit_a] = ~words[first][bit_a];
+      if (how == FlipTwoWords) words[second][bit_a] = ~words[second][bit_a];
+      if (how == FlipTwiceInWord) words[first][bit_b] = ~words[first][bit_b];
+      value.descriptor = descriptor_t'(words);
+      force u_dut.u_ring_mgr.job_q = value;
+      #1;
+      release u_dut.u_ring_mgr.job_q;
+    end
+    drain(what);
+    retry_words_flipped = 1'b0;
+    check(handed.exists(key_of(3, index, 1)), {what, ": retry handed over"});
+    check(fetches == fetches_before + 1, $sformatf(
+          "%s: descriptor fetched once (%0d fetches)", what, fetches - fetches_before));
+    if (fail) begin
+      check(retry_fault_cycles != 0 && retry_fault_first == retry_accept_cycle + 1, $sformatf(
+            "%s: job fault from the cycle after the accept (accept %0d, fault %0d, %0d cycles)",
+            what, retry_accept_cycle, retry_fault_first, retry_fault_cycles));
+      check(retry_fault_last >= retry_result_seen, $sformatf(
+            "%s: job fault held until the result (fault ends %0d, result %0d)",
+            what, retry_fault_last, retry_result_seen));
+    end else begin
+      check(retry_fault_cycles == 0, $sformatf(
+            "%s: no job fault (%0d cycles)", what, retry_fault_cycles));
+      image = memory_descriptor(descriptor_addr(3, index));
+      words = image;
+      for (int unsigned word = 0; word < DescWords; word++) parity_want[word] = ^words[word];
+      check(u_dut.u_ring_mgr.job_parity_q.words == parity_want, {what, ": word parity repaired"});
+      check(u_dut.u_ring_mgr.job_parity_q.masks == ^{ring_mask_sw[3][7:0], ring_mask_sw[3][9:8]},
+            {what, ": mask parity repaired"});
+    end
+    check_counters(what);
+    lite_write(ring_addr("OND_RING_CTRL", 3), 0);
+    ring_ctrl_sw[3] = 0;
+    cpl_consume_all();
+  endtask
+
   // SEQUENCE
   task automatic announce(string name);
     $display("cycle %0d: %s (%0d passed, %0d failed)", cycle, name, passed, failed);
   endtask
+
+  word_flip_e word_flips[6] = '{
+      FlipOneWord, FlipParityBit, FlipTwoWords, FlipTwiceInWord, FlipMask, FlipMaskAndCopy
+  };
 
   initial begin
     reset_models();
@@ -1722,6 +1909,11 @@ module tb_host;
     announce("test_record_fields");
     test_record_fields(1'b1);
     apply_reset();
+    foreach (word_flips[k]) begin
+      announce("test_retry_words");
+      test_retry_words(word_flips[k]);
+      apply_reset();
+    end
     announce("test_random");
     test_random();
     wait_cycles(10);
