@@ -335,6 +335,7 @@ class ond_tb_env;
   `include "ond_tb_tests_store.svh"
   `include "ond_tb_tests_escape.svh"
   `include "ond_tb_tests_release.svh"
+  `include "ond_tb_tests_retry.svh"
 
   // TEST SELECTION
   task run();
@@ -393,6 +394,8 @@ class ond_tb_env;
       "fault_fetch_stuck": test_fault_fetch_stuck();
       "fault_handover": test_fault_handover();
       "fault_record_aw": test_fault_record_aw();
+      "fault_handover_retry": test_fault_handover_retry();
+      "fault_record_aw_running": test_fault_record_aw_running();
       default: give_up($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

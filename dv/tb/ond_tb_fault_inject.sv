@@ -416,6 +416,10 @@ module ond_tb_fault_inject
     bit seen;
     bit_index = ond_tb_env::fault_bit;
     site = ond_tb_env::fault_site;
+    if (ond_tb_env::fault_in_attempt >= 0 && !(ond_tb_env::attempt_open &&
+        ond_tb_env::job_starts.size() == ond_tb_env::fault_in_attempt + 1)) begin
+      return 0;
+    end
     case (ond_tb_env::fault_when)
       ond_tb_env::WhenLoad: seen = u_seq.ld_valid_i && u_seq.ld_ready_o;
       ond_tb_env::WhenStore: seen = u_seq.st_valid_o;
@@ -442,6 +446,8 @@ module ond_tb_fault_inject
           u_dma.u_write.aw_addr_q < ond_tb_env::watch_hi &&
           u_dma.u_write.aw_addr_q + AxiStrbWidth * (u64_t'(u_dma.u_write.aw_len_q) + 1) >
           ond_tb_env::watch_lo;
+      ond_tb_env::WhenWHeld:
+      seen = ond_tb_env::store_aw_cycle != 0 && ond_top.m_axi_wvalid_o && !ond_top.m_axi_wready_i;
       ond_tb_env::WhenWrite: begin
         seen = 1;
         if (position_written(ond_top.sp_wr0, ond_tb_env::fault_position, lane_hit)) begin

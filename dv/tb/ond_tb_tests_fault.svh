@@ -31,7 +31,8 @@ typedef enum int unsigned {
   WhenArStalled,    // ARVALID held while the memory stalls ARREADY
   WhenFetch,        // cycles after a read of the watched descriptor, with or without a job
   WhenHandover,     // the cycle in which the sequencer takes a job
-  WhenAwPending     // AW register loaded toward the watched range, AWVALID low
+  WhenAwPending,    // AW register loaded toward the watched range, AWVALID low
+  WhenWHeld         // WVALID held without WREADY once the watched range has an AW
 } fault_when_e;
 
 localparam int TwiddleStoreSite = -2;  // corrupt a twiddle word when the trigger fires
@@ -59,6 +60,7 @@ static int unsigned fault_hits;
 static int unsigned fault_slot;
 static int unsigned fault_position;
 static int unsigned fault_flip_limit = 1;  // above 1, the trigger rearms after each flip
+static int fault_in_attempt = -1;  // when not negative, flip only while that job start runs
 
 // Outcome
 static u64_t fault_clock;
@@ -151,6 +153,7 @@ function void clear_fault_log();
   fault_hits = 0;
   fault_count = 1;
   fault_flip_limit = 1;
+  fault_in_attempt = -1;
   fault_flips = 0;
   late_strobes = 0;
   held_beat_strobed = 0;

@@ -1,0 +1,578 @@
+// RETRY AND RECORD PATH FAULT TESTS
+localparam int unsigned SecondFlipWait = 5000;  // cycles the second flip of a case may wait for the first
+localparam int unsigned QuietCycles = 2000;  // no further record may come within this wait
+
+typedef enum int unsigned {
+  RetryPasses,  // the retry ends with OK and the right result
+  RetryFailsParity,  // the retry ends with FAULT by hand-over parity
+  RetryEither  // either of the two, never a wrong result
+} retry_outcome_e;
+
+task read_counts(output logic [31:0] idle, output logic [31:0] faults);
+  lite_read(reg_addr("OND_IDLE_FAULT_COUNT"), idle);
+  lite_read(reg_addr("OND_FAULT_COUNT"), faults);
+endtask
+
+task check_halted(int unsigned ring, bit expected, string what);
+  logic [31:0] value;
+  lite_read(ring_reg_addr("OND_RING_STATUS", ring), value);
+  ond_tb_report::check(value[0] == expected, $sformatf(
+                       "%s: ring %0d HALTED %0d, expected %0d", what, ring, value[0], expected));
+endtask
+
+// Arms the second flip of a case once the first has been applied
+task arm_after_first(int site, int unsigned bit_index, fault_when_e when, int unsigned count,
+                     output bit armed);
+  u64_t start = cycle;
+  armed = 0;
+  while (fault_flips == 0 && cycle - start < SecondFlipWait) wait_cycles(1);
+  if (fault_flips == 0) return;
+  arm_fault(site, bit_index, 0, when, count);
+  armed = 1;
+endtask
+
+function ond_tb_job load_only_job(int unsigned tag, int unsigned slot);
+  ond_tb_job job = new(tag);
+  void'(job.load(slot, operand_addr(0)));
+  return job;
+endfunction
+
+// RETRY OF ONE DESCRIPTOR
+// Judges a job placed on a retrying ring whose flips are armed. The first
+// record is FAULT by a detector (or OK after a discarded hand-over, which
+// counts as a failed fetch), and the retry follows it with the outcome asked
+// for. Then no further record comes, RING_CONS is past the descriptor and the
+// ring is halted exactly when HALT_ON_ERROR is set and an error record was
+// written. The counters are read before the doorbell by the caller.
+task judge_retry(ond_tb_job job, ond_tb_expect expect_q, int unsigned ring, bit halt,
+                 int unsigned first_detector, retry_outcome_e outcome, logic [31:0] idle_before,
+                 logic [31:0] faults_before, string what);
+  ond_tb_record first;
+  ond_tb_record retry;
+  bit hung;
+  bit arrived;
+  bit errored = 0;
+  int unsigned failed_attempts = 0;
+  int unsigned wrong;
+  int unsigned written;
+  logic [31:0] idle_after;
+  logic [31:0] faults_after;
+
+  take_fault_record(first, hung);
+  if (hung) begin
+    ond_tb_report::check(0, {what, ": no completion record (hang)"});
+    recover_engine();
+    return;
+  end
+  ond_tb_report::check(fault_cycle != 0, {what, ": flip applied"});
+  ond_tb_report::check(
+      first.ring == ring && first.index == expect_q.record.index && first.tag == job.tag &&
+                       first.attempt == 0,
+      $sformatf("%s: first record for the wrong job or attempt %s", what, first.describe()));
+  $display("CASE: %s: first record %s", what, first.describe());
+
+  if (first.error == ErrOk) begin
+    // Discarded before the start and fetched again
+    read_counts(idle_after, faults_after);
+    ond_tb_report::check(store_mismatches(expect_q.stores[0]) == 0, {
+                         what, ": success record over a wrong result"});
+    ond_tb_report::check(idle_after == idle_before + 1 && faults_after == faults_before, $sformatf(
+                         "%s: success record, IDLE_FAULT_COUNT %0d (was %0d), FAULT_COUNT %0d (was %0d)",
+                         what,
+                         idle_after,
+                         idle_before,
+                         faults_after,
+                         faults_before
+                         ));
+  end else begin
+    errored = 1;
+    failed_attempts = 1;
+    ond_tb_report::check(
+        first.error == ErrFault &&
+                         (first_detector == 0 ? first.detector != 0 : first.detector == first_detector),
+        $sformatf(
+        "%s: first record %s, expected FAULT by detector %0d",
+        what,
+        first.describe(),
+        first_detector
+        ));
+    ond_tb_report::check(attempt_wrote.size() == 0 || !attempt_wrote[0], {
+                         what, ": the first attempt wrote bytes"});
+    take_fault_record(retry, hung);
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no retry record (hang or no retry)"});
+      recover_engine();
+      return;
+    end
+    $display("CASE: %s: retry record %s", what, retry.describe());
+    store_bytes(expect_q.stores[0], wrong, written);
+    ond_tb_report::check(
+        retry.ring == ring && retry.index == expect_q.record.index && retry.tag == job.tag &&
+                         retry.attempt == 1,
+        $sformatf("%s: retry record for the wrong job or attempt %s", what, retry.describe()));
+    ond_tb_report::check(wrong == 0, $sformatf("%s: %0d wrong bytes in memory", what, wrong));
+    if (retry.error == ErrOk) begin
+      ond_tb_report::check(outcome != RetryFailsParity, $sformatf(
+                           "%s: retry %s, expected FAULT by parity", what, retry.describe()));
+      ond_tb_report::check(store_mismatches(expect_q.stores[0]) == 0, {
+                           what, ": retry stored a wrong result"});
+    end else begin
+      failed_attempts = 2;
+      ond_tb_report::check(
+          outcome != RetryPasses && retry.error == ErrFault && retry.detector == DetectorParity,
+          $sformatf(
+          "%s: retry %s, expected %s",
+          what,
+          retry.describe(),
+          outcome == RetryPasses ? "OK" : "FAULT by parity"
+          ));
+      ond_tb_report::check(written == 0, $sformatf("%s: failed retry wrote %0d bytes", what, written
+                           ));
+      follow_record(retry);
+    end
+    read_counts(idle_after, faults_after);
+    ond_tb_report::check(idle_after == idle_before, $sformatf(
+                         "%s: IDLE_FAULT_COUNT %0d, was %0d, detections were charged to the job",
+                         what,
+                         idle_after,
+                         idle_before
+                         ));
+    ond_tb_report::check(faults_after == faults_before + failed_attempts, $sformatf(
+                         "%s: FAULT_COUNT %0d, was %0d, %0d attempts failed",
+                         what,
+                         faults_after,
+                         faults_before,
+                         failed_attempts
+                         ));
+  end
+
+  // Ring state
+  record_within(QuietCycles, arrived);
+  ond_tb_report::check(!arrived, {what, ": a further record for one descriptor"});
+  if (arrived) take_fault_record(first, hung);
+  check_ring_cons(ring, expect_q.record.index + 1, what);
+  check_halted(ring, halt && errored, what);
+endtask
+
+// A queued job waits on a halted ring, and runs once the halt is cleared
+task check_halt_holds(int unsigned ring, int unsigned tag, string what);
+  ond_tb_job next_job = copy_job(tag, 0, result_addr(1));
+  ond_tb_expect next_q;
+  ond_tb_record record;
+  bit hung;
+  bit arrived;
+  place_job(next_job, ring, next_q, 1);
+  record_within(QuietCycles, arrived);
+  ond_tb_report::check(!arrived, {what, ": a job ran while the ring was halted"});
+  lite_write(reg_addr("OND_IRQ_STATUS"), 32'h7);
+  lite_write(ring_reg_addr("OND_RING_STATUS", ring), 1);
+  take_fault_record(record, hung);
+  ond_tb_report::check(!hung, {what, ": no record after the halt was cleared"});
+  if (!hung) check_clean(record, next_q, next_job.tag, {what, ": job after the halt"});
+  mem.revoke(placed_owner);
+endtask
+
+// HAND-OVER FLIPS ON A RETRYING RING
+// Each case flips the hand-over register of a job on ring 1, which retries.
+// The retry runs from the descriptor words that the ring manager keeps, so a
+// single flip in the hand-over cycle or in the kept words while the job runs
+// never reaches the retry. A second hand-over flip fails the retry.
+task test_fault_handover_retry();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hD500;
+  int site;
+  int counter_site;
+  int unsigned descriptor_lo;
+  int unsigned words;
+  string names[$];
+  int unsigned bits[$];
+  string fields[6] = '{"ring", "index", "attempt", "slot mask", "set mask", "tag"};
+  string running_fields[4] = '{"ring", "index", "tag", "attempt"};
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  site = site_named("hand-over job_q");
+  counter_site = site_named("seq check_inv_q");
+  if (site < 0 || counter_site < 0) return;
+  descriptor_lo = handover_lo["descriptor"];
+  words = handover_width["descriptor"] / 32;
+  setup_engine(RingEnable);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  // Case list: one random bit of every descriptor word and of every other field
+  for (int unsigned w = 0; w < words; w++) begin
+    names.push_back($sformatf("descriptor word %0d", w));
+    bits.push_back(descriptor_lo + 32 * w + rng.below(32));
+  end
+  foreach (fields[f]) begin
+    int unsigned field_bit = rng.below(handover_width[fields[f]]);
+    names.push_back($sformatf("%s bit %0d", fields[f], field_bit));
+    bits.push_back(handover_lo[fields[f]] + field_bit);
+  end
+
+  // ONE FLIP IN THE HAND-OVER CYCLE
+  // Every fourth case also halts on error: the retry still runs, then the
+  // ring holds its next job until the halt is cleared.
+  foreach (names[k]) begin
+    ond_tb_job job = copy_job(tag++, 0, result_addr(0));
+    ond_tb_expect expect_q;
+    bit halt = (k % 4) == 3;
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    lite_write(ring_reg_addr("OND_RING_CTRL", 1),
+               RingEnable | RingRetry | (halt ? RingHaltOnError : 0));
+    read_counts(idle_before, faults_before);
+    clear_fault_log();
+    arm_fault(site, bits[k], 0, WhenHandover, 1);
+    place_job(job, 1, expect_q, 0);
+    prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    judge_retry(job, expect_q, 1, halt, DetectorParity, RetryPasses, idle_before, faults_before,
+                $sformatf("hand-over flip of %s%s", names[k], halt ? ", halting ring" : ""));
+    mem.revoke(placed_owner);
+    if (halt) check_halt_holds(1, tag++, $sformatf("hand-over flip of %s", names[k]));
+  end
+
+  // THE RETRY'S HAND-OVER FLIPPED AGAIN
+  // The second flip takes another bit of the same word, so it cannot undo the first
+  for (int unsigned k = 0; k < 3; k++) begin
+    ond_tb_job job = copy_job(tag++, 0, result_addr(0));
+    ond_tb_expect expect_q;
+    int unsigned word = (k == 0) ? 0 : 4 * k;  // header, then command word 0 of the LOAD and STORE
+    int unsigned first_bit = rng.below(32);
+    int unsigned second_bit = (first_bit + 1 + rng.below(31)) % 32;
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    bit armed;
+    string what = $sformatf(
+        "hand-over flips of descriptor word %0d bits %0d and %0d on both attempts",
+        word,
+        first_bit,
+        second_bit
+    );
+    lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
+    read_counts(idle_before, faults_before);
+    clear_fault_log();
+    arm_fault(site, descriptor_lo + 32 * word + first_bit, 0, WhenHandover, 1);
+    place_job(job, 1, expect_q, 0);
+    prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    arm_after_first(site, descriptor_lo + 32 * word + second_bit, WhenHandover, 1, armed);
+    judge_retry(job, expect_q, 1, 0, DetectorParity, RetryFailsParity, idle_before, faults_before,
+                what);
+    ond_tb_report::check(fault_flips == 2, $sformatf(
+                         "%s: %0d hand-overs flipped, expected 2", what, fault_flips));
+    mem.revoke(placed_owner);
+  end
+
+  // TWO WORDS IN ONE HAND-OVER CYCLE
+  // Bit 31 of one word and bit 0 of the next. The retry may run from clean
+  // words or fail by parity, and never runs from a flipped word.
+  for (int unsigned k = 0; k < 2; k++) begin
+    ond_tb_job job = copy_job(tag++, 0, result_addr(0));
+    ond_tb_expect expect_q;
+    int unsigned word = 4 * (k + 1);
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    string what = $sformatf("hand-over flip of descriptor words %0d and %0d", word, word + 1);
+    lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
+    read_counts(idle_before, faults_before);
+    clear_fault_log();
+    arm_fault(site, descriptor_lo + 32 * word + 31, 0, WhenHandover, 1);
+    fault_mask = 3;
+    place_job(job, 1, expect_q, 0);
+    prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    judge_retry(job, expect_q, 1, 0, DetectorParity, RetryEither, idle_before, faults_before, what);
+    mem.revoke(placed_owner);
+  end
+
+  // A KEPT WORD FLIPPED WHILE THE FIRST ATTEMPT RUNS
+  // A counter flip then fails the first attempt, and the retry must run from
+  // the repaired words.
+  for (int unsigned k = 0; k < 4; k++) begin
+    ond_tb_job job = transform_job(tag++, result_addr(0));
+    ond_tb_expect expect_q;
+    int unsigned word = (k == 0) ? 0 : 4 * k;
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    bit armed;
+    string what = $sformatf("descriptor word %0d flipped while the first attempt runs", word);
+    lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
+    read_counts(idle_before, faults_before);
+    clear_fault_log();
+    arm_fault(site, descriptor_lo + 32 * word + rng.below(32), RunningFlipDelay, WhenAny, 1);
+    place_job(job, 1, expect_q, 0);
+    prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    arm_after_first(counter_site, 0, WhenCompute, 8, armed);
+    fault_in_attempt = 0;
+    ond_tb_report::check(armed, {what, ": first flip never applied"});
+    judge_retry(job, expect_q, 1, 0, 0, RetryPasses, idle_before, faults_before, what);
+    mem.revoke(placed_owner);
+  end
+
+  // RECORD FIELDS FLIPPED WHILE THE JOB RUNS
+  // FAULT by parity with the record where it belongs, then a retry that passes
+  foreach (running_fields[f]) begin
+    ond_tb_job job = transform_job(tag++, result_addr(0));
+    ond_tb_expect expect_q;
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    int unsigned bit_index = handover_lo[running_fields[f]] + rng.below(
+        handover_width[running_fields[f]]
+    );
+    lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
+    read_counts(idle_before, faults_before);
+    clear_fault_log();
+    arm_fault(site, bit_index, RunningFlipDelay, WhenAny, 1);
+    place_job(job, 1, expect_q, 0);
+    prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    judge_retry(job, expect_q, 1, 0, DetectorParity, RetryPasses, idle_before, faults_before,
+                $sformatf(
+                "flip of %s bit %0d while the job runs",
+                running_fields[f],
+                bit_index - handover_lo[running_fields[f]]
+                ));
+    mem.revoke(placed_owner);
+  end
+  commit_clean_job(tag, vector);
+endtask
+
+// RECORD WRITES SEEN ON THE MANAGER PORT
+// AWs to one record address, and the beats with a strobe high that belong to them
+int unsigned record_aws;
+int unsigned record_strobed_beats;
+bit record_watch_on;
+
+task watch_record_writes(u64_t addr);
+  u64_t bursts[$];
+  record_aws = 0;
+  record_strobed_beats = 0;
+  record_watch_on = 1;
+  while (record_watch_on) begin
+    @(posedge vif.clk);
+    if (!vif.rst_n) begin
+      bursts.delete();
+      continue;
+    end
+    if (tb_top.m_axi_awvalid && tb_top.m_axi_awready) begin
+      bursts.push_back(tb_top.m_axi_awaddr);
+      if (tb_top.m_axi_awaddr == addr) record_aws++;
+    end
+    if (tb_top.m_axi_wvalid && tb_top.m_axi_wready && bursts.size() != 0) begin
+      if (bursts[0] == addr && tb_top.m_axi_wstrb != '0) record_strobed_beats++;
+      if (tb_top.m_axi_wlast) void'(bursts.pop_front());
+    end
+  end
+endtask
+
+// RECORD PATH FAULTS WHILE THE NEXT JOB RUNS
+// Job A on ring 0 only loads a slot, so its completion record is the first
+// AW after the doorbell. Job B on ring 1 is queued behind it. The memory
+// holds AWREADY (or WREADY) low on A's record until the engine has waited
+// 200 cycles, and the flip lands while B runs. The detection is counted in
+// IDLE_FAULT_COUNT and fails no job: B finishes with OK and its product.
+typedef struct {
+  string site;
+  string second_site;  // flipped on the record's second attempt, before AWVALID
+  fault_when_e when;
+  channel_e stall_on;
+  bit fatal;
+  int unsigned low_bit;  // lowest bit flipped, so an address leaves the completion ring
+} record_case_t;
+
+task test_fault_record_aw_running();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hD600;
+  record_case_t cases_q[$];
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  cases_q.push_back('{"dma aw_addr_copy_q", "", WhenAwHeld, ChannelAw, 0, 4});
+  cases_q.push_back('{"dma aw_len_copy_q", "", WhenAwHeld, ChannelAw, 0, 0});
+  cases_q.push_back('{"dma aw_addr_q", "", WhenAwHeld, ChannelAw, 0, 12});
+  cases_q.push_back('{"dma aw_len_q", "", WhenAwHeld, ChannelAw, 0, 0});
+  cases_q.push_back('{"dma aw_addr_copy_q", "dma aw_addr_q", WhenAwHeld, ChannelAw, 1, 12});
+  cases_q.push_back('{"dma w_check_q", "", WhenWHeld, ChannelW, 1, 0});
+  cases_q.push_back('{"dma w_data_q", "", WhenWHeld, ChannelW, 1, 0});
+  setup_engine(RingEnable);
+  lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  foreach (cases_q[k]) begin
+    record_case_t spec = cases_q[k];
+    ond_tb_job first = load_only_job(tag++, 1);
+    ond_tb_job next_job = transform_job(tag++, result_addr(2));
+    ond_tb_expect first_q;
+    ond_tb_expect next_q;
+    ond_tb_record record;
+    ond_tb_record next_record;
+    u64_t record_at = record_addr(cpl_cons);
+    int site = site_named(spec.site);
+    int second = (spec.second_site == "") ? -1 : site_named(spec.second_site);
+    bit bus = drives_bus(site) || (second >= 0 && drives_bus(second));
+    bit hung;
+    bit armed = 1;
+    int unsigned strays = mem.stray_writes;
+    int unsigned protocol_before = ond_tb_report::protocol_failures;
+    int unsigned expected_idle = (second >= 0) ? 2 : 1;
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    logic [31:0] idle_after;
+    logic [31:0] faults_after;
+    logic [31:0] value;
+    string what = $sformatf("record flip of %s while the next job runs", spec.site);
+    if (site < 0 || (spec.second_site != "" && second < 0)) continue;
+    if (second >= 0) what = {what, ", then of ", spec.second_site, " before the resend"};
+
+    lite_write(reg_addr("OND_IRQ_STATUS"), 32'h7);
+    read_counts(idle_before, faults_before);
+    mem.fill(record_at, RecordBytes, Prefill);
+    vif.dut_checks_en <= !bus;
+    clear_fault_log();
+    watch_store(record_at, RecordBytes);
+    arm_fault(site, spec.low_bit + rng.below(site_widths[site] - spec.low_bit), 0, spec.when, 1);
+    fault_in_attempt = 1;
+    fork
+      watch_record_writes(record_at);
+    join_none
+    place_job(first, 0, first_q, 0);
+    place_job(next_job, 1, next_q, 0);
+    prefill(next_q);
+    ond_tb_knobs::stall_waiting(spec.stall_on, 0, StallCycles);
+    lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    if (second >= 0) begin
+      arm_after_first(second, 12 + rng.below(site_widths[second] - 12), WhenAwPending, 1, armed);
+      fault_in_attempt = 1;
+    end
+
+    if (!spec.fatal) begin
+      take_fault_record(record, hung);
+      if (!hung) take_fault_record(next_record, hung);
+      what = {what, ", ", fault_text()};
+      ond_tb_knobs::stall_clear();
+      if (hung) begin
+        record_watch_on = 0;
+        vif.dut_checks_en <= 1'b1;
+        ond_tb_report::check(0, {what, ": no completion record (hang)"});
+        recover_engine();
+        lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+        continue;
+      end
+      $display("CASE: %s: records %s and %s", what, record.describe(), next_record.describe());
+      ond_tb_report::check(record.ring == 0, {what, ": the first entry holds the next job's record"
+                           });
+      if (record.ring != 0) begin
+        ond_tb_record swap = record;
+        record = next_record;
+        next_record = swap;
+      end
+      check_clean(record, first_q, first.tag, {what, ": record of the first job"});
+      ond_tb_report::check(record.attempt == 0, {what, ": first job attempt"});
+      check_cpl_prod(cpl_cons, {what, ": two records written"});
+    end else begin
+      logic [31:0] words[4];
+      ond_tb_record fatal = new();
+      int unsigned untouched = 0;
+      int unsigned kept_bytes = (second >= 0) ? RecordBytes : AxiBytes;
+      bit reached;
+      u64_t start;
+      wait_bit(reg_addr("OND_STATUS"), StatusFatal, 1, 50_000, reached);
+      ond_tb_knobs::stall_clear();
+      what = {what, ", last flip ", fault_text()};
+      ond_tb_report::check(armed, {what, ": first flip never applied"});
+      ond_tb_report::check(reached, {what, ": STATUS.FATAL never set"});
+      lite_read(reg_addr("OND_IRQ_STATUS"), value);
+      ond_tb_report::check(value[IrqFatal] == 1'b1, $sformatf(
+                           "%s: IRQ_STATUS.FATAL clear (%h)", what, value));
+      for (int w = 0; w < 4; w++) lite_read(FatalRecordAddr + 12'(4 * w), words[w]);
+      fatal.decode(words[0], words[1], words[2], words[3]);
+      $display("CASE: %s: FATAL_RECORD %s", what, fatal.describe());
+      ond_tb_report::check(
+          fatal.error == ErrOk && fatal.ring == 0 && fatal.attempt == 0 &&
+                           fatal.index == first_q.record.index && fatal.tag == first.tag,
+          $sformatf("%s: FATAL_RECORD holds %s", what, fatal.describe()));
+      for (int unsigned i = 0; i < kept_bytes; i++) begin
+        if (mem.read8(record_at + u64_t'(i)) == Prefill) untouched++;
+      end
+      ond_tb_report::check(
+          untouched == kept_bytes, $sformatf(
+          "%s: %0d of the first %0d record bytes written", what, kept_bytes - untouched, kept_bytes
+          ));
+
+      // The running job's record is still written, one entry on
+      start = cycle;
+      do begin
+        wait_cycles(32);
+        lite_read(reg_addr("OND_CPL_PROD"), value);
+      end while (value[15:0] != 16'(cpl_cons + 2) && cycle - start < 50_000);
+      hung = value[15:0] != 16'(cpl_cons + 2);
+      ond_tb_report::check(!hung, $sformatf(
+                           "%s: CPL_PROD %0d, expected %0d with the next job's record",
+                           what,
+                           value[15:0],
+                           (cpl_cons + 2) & 16'hFFFF
+                           ));
+      next_record = new();
+      next_record.read(mem, record_addr(cpl_cons + 1));
+      host_cover_init();
+      host_cover.record(next_record);
+      $display("CASE: %s: next job record %s", what, next_record.describe());
+      check_ring_cons(0, first_q.record.index + 1, what);
+      clear_fatal();
+    end
+
+    record_watch_on = 0;
+    check_clean(next_record, next_q, next_job.tag, {what, ": next job"});
+    ond_tb_report::check(next_record.attempt == 0 && next_record.detector == 0, $sformatf(
+                         "%s: next job record %s", what, next_record.describe()));
+    ond_tb_report::check(fault_cycle != 0 && job_starts.size() >= 2 && fault_cycle > job_starts[1],
+                         {what, ": flip applied while the next job ran"});
+    read_counts(idle_after, faults_after);
+    ond_tb_report::check(idle_after == idle_before + expected_idle, $sformatf(
+                         "%s: IDLE_FAULT_COUNT %0d, was %0d, expected %0d more",
+                         what,
+                         idle_after,
+                         idle_before,
+                         expected_idle
+                         ));
+    ond_tb_report::check(
+        faults_after == faults_before, $sformatf(
+        "%s: FAULT_COUNT %0d, was %0d, no job failed", what, faults_after, faults_before));
+    if (!spec.fatal) begin
+      lite_read(reg_addr("OND_STATUS"), value);
+      ond_tb_report::check(value[StatusFatal] == 1'b0, {what, ": STATUS.FATAL set"});
+      lite_read(reg_addr("OND_IRQ_STATUS"), value);
+      ond_tb_report::check(value[IrqFatal] == 1'b0, {what, ": IRQ_STATUS.FATAL set"});
+      // The held burst went out with every strobe low, the second one wrote the record
+      ond_tb_report::check(record_strobed_beats == RecordBytes / AxiBytes, $sformatf(
+                           "%s: %0d strobed beats to the record address, expected %0d",
+                           what,
+                           record_strobed_beats,
+                           RecordBytes / AxiBytes
+                           ));
+    end
+    check_ring_cons(0, first_q.record.index + 1, what);
+    check_ring_cons(1, next_q.record.index + 1, what);
+    ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffers"});
+    if (!bus) begin
+      ond_tb_report::check(ond_tb_report::protocol_failures == protocol_before, $sformatf(
+                           "%s: %0d manager port protocol failures",
+                           what,
+                           ond_tb_report::protocol_failures - protocol_before
+                           ));
+    end
+    vif.dut_checks_en <= 1'b1;
+    fault_armed = 0;
+    mem.revoke_all_buffers();
+  end
+  commit_clean_job(tag, vector);
+endtask
