@@ -396,6 +396,9 @@ class ond_tb_env;
       "fault_record_aw": test_fault_record_aw();
       "fault_handover_retry": test_fault_handover_retry();
       "fault_record_aw_running": test_fault_record_aw_running();
+      "fault_retry_secret": test_fault_retry_secret();
+      "fault_record_halting": test_fault_record_halting();
+      "fault_record_fetch_other_ring": test_fault_record_fetch_other_ring();
       default: give_up($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

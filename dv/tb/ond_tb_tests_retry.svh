@@ -5,7 +5,8 @@ localparam int unsigned QuietCycles = 2000;  // no further record may come withi
 typedef enum int unsigned {
   RetryPasses,  // the retry ends with OK and the right result
   RetryFailsParity,  // the retry ends with FAULT by hand-over parity
-  RetryEither  // either of the two, never a wrong result
+  RetryEither,  // either of the two, never a wrong result
+  RetryPassesOrFaults  // OK and the right result, or FAULT by any detector
 } retry_outcome_e;
 
 task read_counts(output logic [31:0] idle, output logic [31:0] faults);
@@ -119,12 +120,14 @@ task judge_retry(ond_tb_job job, ond_tb_expect expect_q, int unsigned ring, bit 
     end else begin
       failed_attempts = 2;
       ond_tb_report::check(
-          outcome != RetryPasses && retry.error == ErrFault && retry.detector == DetectorParity,
+          outcome != RetryPasses && retry.error == ErrFault &&
+              (outcome == RetryPassesOrFaults ? retry.detector != 0 :
+                                                retry.detector == DetectorParity),
           $sformatf(
           "%s: retry %s, expected %s",
           what,
           retry.describe(),
-          outcome == RetryPasses ? "OK" : "FAULT by parity"
+          outcome == RetryPasses ? "OK" : "FAULT by the expected detector"
           ));
       ond_tb_report::check(written == 0, $sformatf("%s: failed retry wrote %0d bytes", what, written
                            ));
@@ -148,8 +151,11 @@ task judge_retry(ond_tb_job job, ond_tb_expect expect_q, int unsigned ring, bit 
 
   // Ring state
   record_within(QuietCycles, arrived);
-  ond_tb_report::check(!arrived, {what, ": a further record for one descriptor"});
-  if (arrived) take_fault_record(first, hung);
+  if (arrived) begin
+    take_fault_record(first, hung);
+    ond_tb_report::check(0, $sformatf(
+                         "%s: a further record for one descriptor %s", what, first.describe()));
+  end
   check_ring_cons(ring, expect_q.record.index + 1, what);
   check_halted(ring, halt && errored, what);
 endtask
@@ -571,6 +577,314 @@ task test_fault_record_aw_running();
                            ));
     end
     vif.dut_checks_en <= 1'b1;
+    fault_armed = 0;
+    mem.revoke_all_buffers();
+  end
+  commit_clean_job(tag, vector);
+endtask
+
+// SECRET OF A RETRY
+// A counter flip fails the first attempt of a job on ring 1, which retries,
+// and the retry's secret, or the root and its inverse taken from it, is
+// flipped at a set cycle of the retry. The retry ends with OK and the right
+// result or with FAULT and no byte written, and it takes an entropy word
+// after the first attempt's.
+task test_fault_retry_secret();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hD700;
+  int unsigned points[6] = '{0, 1, 20, 150, 400, 800};  // cycles into the retry, 0 the hand-over
+  string sites[2] = '{"checker secret_q", "checker consts_q"};
+  int counter_site;
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  counter_site = site_named("seq check_inv_q");
+  if (counter_site < 0) return;
+  setup_engine(RingEnable);
+  lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  foreach (sites[s])
+    foreach (points[k]) begin
+      ond_tb_job job = transform_job(tag++, result_addr(0));
+      ond_tb_expect expect_q;
+      int secret_site = site_named(sites[s]);
+      int unsigned secret_bit = rng.below(site_widths[secret_site]);
+      logic [31:0] idle_before;
+      logic [31:0] faults_before;
+      bit armed;
+      string what = $sformatf(
+          "%s bit %0d flipped at cycle %0d of the retry", sites[s], secret_bit, points[k]
+      );
+      read_counts(idle_before, faults_before);
+      clear_fault_log();
+      arm_fault(counter_site, 0, 0, WhenCompute, 8);
+      fault_in_attempt = 0;
+      place_job(job, 1, expect_q, 0);
+      prefill(expect_q);
+      watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+      lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+      arm_after_first(secret_site, secret_bit, (points[k] == 0) ? WhenHandover : WhenAny,
+                      (points[k] == 0) ? 1 : points[k], armed);
+      fault_in_attempt = 1;
+      ond_tb_report::check(armed, {what, ": the first attempt's counter flip never applied"});
+      judge_retry(job, expect_q, 1, 0, 0, RetryPassesOrFaults, idle_before, faults_before, what);
+      ond_tb_report::check(
+          fault_flips == 2, $sformatf(
+          "%s: %0d flips applied, the secret flip missed the retry", what, fault_flips));
+      ond_tb_report::check(job_words.size() >= 2 && job_words[1] != job_words[0], {
+                           what, ": the retry took no entropy word of its own"});
+      mem.revoke(placed_owner);
+    end
+  commit_clean_job(tag, vector);
+endtask
+
+// RECORD SENT AGAIN ON A HALTING RING
+// Ring 0 has HALT_ON_ERROR. A job ends with an error record whose AW address
+// is flipped before AWVALID, so the record is formed again. It lands once
+// at its entry, ring 0 halts, and the next descriptor of ring 0, which
+// follows at once, waits until the halt is cleared while ring 1 is served.
+// In the second case the error is a FAULT on a ring that also retries, and
+// the retry still runs.
+task test_fault_record_halting();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hD800;
+  int record_site;
+  int counter_site;
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  record_site = site_named("dma aw_addr_q");
+  counter_site = site_named("seq check_inv_q");
+  if (record_site < 0 || counter_site < 0) return;
+  setup_engine(RingEnable);
+  lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  for (int unsigned retrying = 0; retrying <= 1; retrying++) begin
+    ond_tb_job failing = transform_job(tag++, result_addr(0));
+    ond_tb_job next_job = copy_job(tag++, 1, result_addr(1));
+    ond_tb_job other = copy_job(tag++, 2, result_addr(2));
+    ond_tb_expect failing_q;
+    ond_tb_expect next_q;
+    ond_tb_expect other_q;
+    ond_tb_record record;
+    ond_tb_record retry;
+    bit hung;
+    bit arrived;
+    bit armed = 1;
+    u64_t record_at = record_addr(cpl_cons);
+    int unsigned strays = mem.stray_writes;
+    int unsigned protocol_before = ond_tb_report::protocol_failures;
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    logic [31:0] idle_after;
+    logic [31:0] faults_after;
+    logic [31:0] value;
+    string what = retrying ? "record of a FAULT sent again on a halting, retrying ring" :
+        "record of a DESCRIPTOR error sent again on a halting ring";
+
+    if (!retrying) failing.count = 0;
+    lite_write(ring_reg_addr("OND_RING_CTRL", 0),
+               RingEnable | RingHaltOnError | (retrying ? RingRetry : 0));
+    lite_write(reg_addr("OND_IRQ_STATUS"), 32'h7);
+    read_counts(idle_before, faults_before);
+    mem.fill(record_at, RecordBytes, Prefill);
+    clear_fault_log();
+    watch_store(record_at, RecordBytes);
+    if (retrying) begin
+      arm_fault(counter_site, 0, 0, WhenCompute, 8);
+      fault_in_attempt = 0;
+    end else begin
+      arm_fault(record_site, 4 + rng.below(site_widths[record_site] - 4), 0, WhenAwPending, 1);
+    end
+    place_job(failing, 0, failing_q, 0);
+    prefill(failing_q);
+    place_job(next_job, 0, next_q, 0);
+    lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+    if (retrying) begin
+      arm_after_first(record_site, 4 + rng.below(site_widths[record_site] - 4), WhenAwPending, 1,
+                      armed);
+      fault_in_attempt = -1;
+      ond_tb_report::check(armed, {what, ": the counter flip never applied"});
+    end
+
+    // The error record, and the retry on the retrying ring
+    take_fault_record(record, hung);
+    if (!hung && retrying) take_fault_record(retry, hung);
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no completion record (hang)"});
+      recover_engine();
+      lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+      continue;
+    end
+    what = {what, ", ", fault_text()};
+    $display("CASE: %s: error record %s", what, record.describe());
+    ond_tb_report::check(fault_flips == (retrying ? 2 : 1), $sformatf(
+                         "%s: %0d flips applied", what, fault_flips));
+    ond_tb_report::check(
+        record.ring == 0 && record.index == failing_q.record.index && record.tag == failing.tag &&
+                         record.attempt == 0 &&
+                         record.error == (retrying ? ErrFault : ErrDescriptor),
+        $sformatf("%s: error record %s", what, record.describe()));
+    if (retrying) begin
+      $display("CASE: %s: retry record %s", what, retry.describe());
+      check_clean(retry, failing_q, failing.tag, {what, ": retry"});
+      ond_tb_report::check(retry.attempt == 1, {what, ": retry attempt"});
+    end else begin
+      follow_record(record);
+    end
+
+    // Ring 0 halted, its next descriptor held, ring 1 served
+    record_within(QuietCycles, arrived);
+    ond_tb_report::check(!arrived, {what, ": a job of ring 0 ran after its error record"});
+    if (arrived) begin
+      take_fault_record(record, hung);
+      $display("CASE: %s: record on the halted ring %s", what, record.describe());
+    end
+    check_halted(0, 1, what);
+    lite_read(reg_addr("OND_IRQ_STATUS"), value);
+    ond_tb_report::check(value[IrqHalt] == 1'b1 && value[IrqFatal] == 1'b0, $sformatf(
+                         "%s: IRQ_STATUS %h, expected HALT and no FATAL", what, value));
+    check_ring_cons(0, failing_q.record.index + 1, what);
+    read_counts(idle_after, faults_after);
+    ond_tb_report::check(idle_after == idle_before + 1, $sformatf(
+                         "%s: IDLE_FAULT_COUNT %0d, was %0d", what, idle_after, idle_before));
+    ond_tb_report::check(faults_after == faults_before + retrying, $sformatf(
+                         "%s: FAULT_COUNT %0d, was %0d", what, faults_after, faults_before));
+    place_job(other, 1, other_q, 1);
+    take_fault_record(record, hung);
+    ond_tb_report::check(!hung, {what, ": ring 1 not served while ring 0 was halted"});
+    if (!hung) check_clean(record, other_q, other.tag, {what, ": ring 1 job"});
+    if (!arrived) begin
+      lite_write(reg_addr("OND_IRQ_STATUS"), 32'h7);
+      lite_write(ring_reg_addr("OND_RING_STATUS", 0), 1);
+      take_fault_record(record, hung);
+      ond_tb_report::check(!hung, {what, ": no record after the halt was cleared"});
+      if (!hung) check_clean(record, next_q, next_job.tag, {what, ": ring 0 job after the halt"});
+    end
+    check_ring_cons(0, next_q.record.index + 1, what);
+    ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffers"});
+    ond_tb_report::check(ond_tb_report::protocol_failures == protocol_before, $sformatf(
+                         "%s: %0d manager port protocol failures",
+                         what,
+                         ond_tb_report::protocol_failures - protocol_before
+                         ));
+    lite_write(ring_reg_addr("OND_RING_STATUS", 0), 1);
+    fault_armed = 0;
+    mem.revoke_all_buffers();
+  end
+  commit_clean_job(tag, vector);
+endtask
+
+// FETCH FLIP WHILE ANOTHER RING'S RECORD IS SENT AGAIN
+// Ring 0's job only loads, and its record AW waits on AWREADY until the
+// engine has waited 200 cycles. The AW copy is flipped while it waits, so
+// the record is sent again. Ring 2 is rung at that point and its descriptor
+// fetch is flipped during the stall: the descriptor is fetched again and
+// runs right, and each detection costs one IDLE_FAULT_COUNT step.
+task test_fault_record_fetch_other_ring();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hD900;
+  int copy_site;
+  int fetch_site;
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  copy_site = site_named("dma aw_addr_copy_q");
+  fetch_site = site_named("descriptor open flag copy");
+  if (copy_site < 0 || fetch_site < 0) return;
+  setup_engine(RingEnable);
+  lite_write(ring_reg_addr("OND_RING_CTRL", 2), RingEnable);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  for (int unsigned k = 0; k < 2; k++) begin
+    ond_tb_job first = load_only_job(tag++, 1);
+    ond_tb_job fetched = copy_job(tag++, 2, result_addr(2));
+    ond_tb_expect first_q;
+    ond_tb_expect fetched_q;
+    ond_tb_record record;
+    ond_tb_record other;
+    bit hung;
+    bit arrived;
+    bit armed;
+    u64_t record_at = record_addr(cpl_cons);
+    int unsigned strays = mem.stray_writes;
+    int unsigned protocol_before = ond_tb_report::protocol_failures;
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    logic [31:0] idle_after;
+    logic [31:0] faults_after;
+    logic [31:0] value;
+    string what = $sformatf("fetch flip on ring 2 while ring 0's record waits, case %0d", k);
+
+    read_counts(idle_before, faults_before);
+    clear_fault_log();
+    watch_store(record_at, RecordBytes);
+    arm_fault(copy_site, rng.below(site_widths[copy_site]), 0, WhenAwHeld, 1);
+    place_job(first, 0, first_q, 0);
+    place_job(fetched, 2, fetched_q, 0);
+    prefill(fetched_q);
+    fork
+      watch_record_writes(record_at);
+    join_none
+    ond_tb_knobs::stall_waiting(ChannelAw, 0, StallCycles);
+    lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+    arm_after_first(fetch_site, 0, WhenFetch, FetchFlipDelay, armed);
+    prefetch_lo = descriptor_addr(2, fetched_q.record.index);
+    prefetch_hi = prefetch_lo + DescriptorBytes;
+    lite_write(ring_reg_addr("OND_RING_PROD", 2), ring_prod[2] & 16'hFFFF);
+    ond_tb_report::check(armed, {what, ": the record flip never applied"});
+
+    take_fault_record(record, hung);
+    if (!hung) take_fault_record(other, hung);
+    ond_tb_knobs::stall_clear();
+    record_watch_on = 0;
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no completion record (hang)"});
+      recover_engine();
+      lite_write(ring_reg_addr("OND_RING_CTRL", 2), RingEnable);
+      continue;
+    end
+    $display("CASE: %s: records %s and %s", what, record.describe(), other.describe());
+    ond_tb_report::check(record.ring == 0, {what, ": ring 0's record is not in its entry"});
+    if (record.ring != 0) begin
+      ond_tb_record swap = record;
+      record = other;
+      other  = swap;
+    end
+    check_clean(record, first_q, first.tag, {what, ": ring 0 record"});
+    check_clean(other, fetched_q, fetched.tag, {what, ": ring 2 job"});
+    ond_tb_report::check(other.attempt == 0, {what, ": ring 2 job attempt"});
+    ond_tb_report::check(fault_flips == 2, $sformatf(
+                         "%s: %0d flips applied, the fetch flip did not land", what, fault_flips));
+    ond_tb_report::check(record_strobed_beats == RecordBytes / AxiBytes, $sformatf(
+                         "%s: %0d strobed beats to the record address, expected %0d",
+                         what,
+                         record_strobed_beats,
+                         RecordBytes / AxiBytes
+                         ));
+    record_within(QuietCycles, arrived);
+    if (arrived) begin
+      take_fault_record(record, hung);
+      ond_tb_report::check(0, $sformatf("%s: a further record %s", what, record.describe()));
+    end
+    read_counts(idle_after, faults_after);
+    ond_tb_report::check(
+        idle_after == idle_before + 2, $sformatf(
+        "%s: IDLE_FAULT_COUNT %0d, was %0d, expected 2 more", what, idle_after, idle_before));
+    ond_tb_report::check(faults_after == faults_before, $sformatf(
+                         "%s: FAULT_COUNT %0d, was %0d", what, faults_after, faults_before));
+    lite_read(reg_addr("OND_STATUS"), value);
+    ond_tb_report::check(value[StatusFatal] == 1'b0, {what, ": STATUS.FATAL set"});
+    check_ring_cons(0, first_q.record.index + 1, what);
+    check_ring_cons(2, fetched_q.record.index + 1, what);
+    ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffers"});
+    ond_tb_report::check(ond_tb_report::protocol_failures == protocol_before, $sformatf(
+                         "%s: %0d manager port protocol failures",
+                         what,
+                         ond_tb_report::protocol_failures - protocol_before
+                         ));
     fault_armed = 0;
     mem.revoke_all_buffers();
   end

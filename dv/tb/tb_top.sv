@@ -205,6 +205,7 @@ module tb_top;
   ond_tb_env env;
   u64_t cycle;
   u64_t aw_addrs[$];
+  bit burst_strobed;  // a beat of the current W burst had a strobe high
   u64_t max_cycles;
 
   function automatic bit is_doorbell(logic [11:0] addr);
@@ -217,7 +218,10 @@ module tb_top;
   always @(posedge clk) begin
     int active;
     cycle++;
-    if (!tb_if.rst_n) aw_addrs.delete();
+    if (!tb_if.rst_n) begin
+      aw_addrs.delete();
+      burst_strobed = 1'b0;
+    end
     if (env != null) begin
       env.cycle = cycle;
       if (tb_if.rst_n) begin
@@ -225,13 +229,17 @@ module tb_top;
           env.doorbell_cycle = cycle;
         end
 
+        // A record burst sent with every strobe low after a detection writes no record
         if (m_axi_awvalid && m_axi_awready) aw_addrs.push_back(m_axi_awaddr);
+        if (m_axi_wvalid && m_axi_wready && m_axi_wstrb != '0) burst_strobed = 1'b1;
         if (m_axi_wvalid && m_axi_wready && m_axi_wlast && aw_addrs.size() != 0) begin
           u64_t addr;
           addr = aw_addrs.pop_front();
-          if (addr >= env.CplBase && addr < env.CplBase + (RecordBytes << env.CplSizeLog2)) begin
+          if (burst_strobed && addr >= env.CplBase &&
+              addr < env.CplBase + (RecordBytes << env.CplSizeLog2)) begin
             env.record_cycles.push_back(cycle);
           end
+          burst_strobed = 1'b0;
         end
 
         // Lane control fields have no names in a netlist
