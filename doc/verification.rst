@@ -202,6 +202,34 @@ fault_record_aw             the record's AW address flipped before AWVALID:
                             the record at its address, IDLE_FAULT_COUNT up by
                             one, no FATAL; flipped again on the retry: FATAL,
                             FATAL_RECORD0-3, the record address untouched
+fault_handover_retry        on a ring with RETRY, a flip of every descriptor
+                            word and of every other hand-over field in the
+                            hand-over cycle, of a kept word while the first
+                            attempt runs, and of two words at once: the retry
+                            runs from good words and passes; a second flip in
+                            the retry's hand-over fails it by parity; the
+                            counters, RING_CONS and the halt are checked
+fault_record_aw_running     the record's AW address or length, or its copy,
+                            flipped while the record waits on AWREADY and the
+                            next job runs, and the record's W register while
+                            it waits on WREADY: IDLE_FAULT_COUNT counts it,
+                            the next job passes with its product, FATAL only
+                            after the second AW failure or a W failure
+fault_retry_secret          the retry's secret, or the root and its inverse,
+                            flipped from the hand-over to late in the retry:
+                            OK with the right product or FAULT, nothing
+                            written, a new entropy word for the retry
+fault_record_halting        an error record sent again on a ring with
+                            HALT_ON_ERROR (and RETRY): the record once at its
+                            entry, the retry still runs, the ring halts, its
+                            next descriptor waits, another ring is served
+fault_fetch_record_retry    a descriptor fetch of ring 2 flipped while ring 0's
+                            record is sent again: both jobs right,
+                            IDLE_FAULT_COUNT up by two, no FATAL
+fault_retry_stopped         a retry held by CTRL.STOP: a RING_MASK write while
+                            it waits does not reach it and holds for the next
+                            job; a descriptor word flipped while it waits
+                            fails it by parity
 ==========================  ====================================================
 
 The fault tests need the injection module and run from ``tb_fault_<build>.f``.

@@ -398,7 +398,8 @@ class ond_tb_env;
       "fault_record_aw_running": test_fault_record_aw_running();
       "fault_retry_secret": test_fault_retry_secret();
       "fault_record_halting": test_fault_record_halting();
-      "fault_record_fetch_other_ring": test_fault_record_fetch_other_ring();
+      "fault_fetch_record_retry": test_fault_fetch_record_retry();
+      "fault_retry_stopped": test_fault_retry_stopped();
       default: give_up($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

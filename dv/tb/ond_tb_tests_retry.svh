@@ -783,7 +783,7 @@ endtask
 // the record is sent again. Ring 2 is rung at that point and its descriptor
 // fetch is flipped during the stall: the descriptor is fetched again and
 // runs right, and each detection costs one IDLE_FAULT_COUNT step.
-task test_fault_record_fetch_other_ring();
+task test_fault_fetch_record_retry();
   ond_tb_case vector = first_case(MinLogN);
   int unsigned tag = 16'hD900;
   int copy_site;
@@ -887,6 +887,153 @@ task test_fault_record_fetch_other_ring();
                          ));
     fault_armed = 0;
     mem.revoke_all_buffers();
+  end
+  commit_clean_job(tag, vector);
+endtask
+
+// A RETRY HELD BY STOP
+localparam int unsigned RetryHeldCycles = 500;
+
+// The first attempt of a job on ring 1 fails by a counter flip while
+// CTRL.STOP is set, so the retry waits, for 500 cycles here. In the
+// first case software takes slot 0 out of the ring's mask and clears STOP:
+// the retry runs with the masks of the first hand-over and passes, and the
+// next job of the ring, which uses slot 0, ends with PERMISSION. In the
+// second case a descriptor word is flipped while the retry waits, after the
+// check of the kept words, so the retry fails by parity.
+task test_fault_retry_stopped();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hDA00;
+  int handover_site;
+  int counter_site;
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  handover_site = site_named("hand-over job_q");
+  counter_site = site_named("seq check_inv_q");
+  if (handover_site < 0 || counter_site < 0) return;
+  setup_engine(RingEnable);
+  lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  for (int unsigned flip_waiting = 0; flip_waiting <= 1; flip_waiting++) begin
+    ond_tb_job job = transform_job(tag++, result_addr(0));
+    ond_tb_expect expect_q;
+    ond_tb_record first;
+    ond_tb_record retry;
+    bit hung;
+    u64_t start;
+    logic [31:0] status;
+    int unsigned word = 4 + 4 * rng.below(2);
+    int unsigned wrong;
+    int unsigned written;
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    logic [31:0] idle_after;
+    logic [31:0] faults_after;
+    string what = flip_waiting ? $sformatf(
+        "descriptor word %0d flipped while the retry waits under STOP", word
+    ) : "RING_MASK written while the retry waits under STOP";
+
+    read_counts(idle_before, faults_before);
+    clear_fault_log();
+    arm_fault(counter_site, 0, 0, WhenCompute, 8);
+    fault_in_attempt = 0;
+    place_job(job, 1, expect_q, 0);
+    prefill(expect_q);
+    watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    start = cycle;
+    while (job_starts.size() == 0 && cycle - start < 5000) wait_cycles(1);
+    lite_write(reg_addr("OND_CTRL"), 32'h1);
+
+    take_fault_record(first, hung);
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no first record (hang)"});
+      lite_write(reg_addr("OND_CTRL"), 32'h0);
+      recover_engine();
+      lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
+      continue;
+    end
+    wait_cycles(RetryHeldCycles);
+    lite_read(reg_addr("OND_STATUS"), status);
+    $display("CASE: %s: first record %s, STATUS %h while the retry waits", what, first.describe(),
+             status);
+    ond_tb_report::check(
+        first.error == ErrFault && first.detector != 0 && first.attempt == 0 &&
+                         first.ring == 1 && first.index == expect_q.record.index,
+        $sformatf("%s: first record %s", what, first.describe()));
+    ond_tb_report::check(job_starts.size() == 1, $sformatf(
+                         "%s: the retry started under STOP (%0d starts)", what, job_starts.size()));
+
+    // Change while the retry waits, then let it go
+    if (flip_waiting) begin
+      fault_in_attempt = -1;
+      arm_fault(handover_site, handover_lo["descriptor"] + 32 * word + rng.below(32), 0, WhenAny,
+                1);
+      start = cycle;
+      while (fault_flips < 2 && cycle - start < 100) wait_cycles(1);
+      ond_tb_report::check(fault_flips == 2, {what, ": the waiting flip was not applied"});
+    end else begin
+      set_ring_mask(1, 'h3FE);
+    end
+    lite_write(reg_addr("OND_CTRL"), 32'h0);
+
+    take_fault_record(retry, hung);
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no retry record (hang)"});
+      recover_engine();
+      lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
+      set_ring_mask(1, 'h3FF);
+      continue;
+    end
+    $display("CASE: %s: retry record %s", what, retry.describe());
+    store_bytes(expect_q.stores[0], wrong, written);
+    ond_tb_report::check(
+        retry.ring == 1 && retry.index == expect_q.record.index && retry.tag == job.tag &&
+                         retry.attempt == 1,
+        $sformatf("%s: retry record for the wrong job or attempt %s", what, retry.describe()));
+    ond_tb_report::check(wrong == 0, $sformatf("%s: %0d wrong bytes in memory", what, wrong));
+    if (flip_waiting) begin
+      ond_tb_report::check(
+          retry.error == ErrFault && retry.detector == DetectorParity && written == 0, $sformatf(
+          "%s: retry %s with %0d bytes written, expected FAULT by parity and none",
+          what,
+          retry.describe(),
+          written
+          ));
+      follow_record(retry);
+    end else begin
+      ond_tb_report::check(retry.error == ErrOk && store_mismatches(expect_q.stores[0]) == 0,
+                           $sformatf("%s: retry %s", what, retry.describe()));
+    end
+    read_counts(idle_after, faults_after);
+    ond_tb_report::check(
+        idle_after == idle_before && faults_after == faults_before + 1 + flip_waiting, $sformatf(
+        "%s: IDLE_FAULT_COUNT %0d (was %0d), FAULT_COUNT %0d (was %0d)",
+        what,
+        idle_after,
+        idle_before,
+        faults_after,
+        faults_before
+        ));
+    check_ring_cons(1, expect_q.record.index + 1, what);
+    mem.revoke(placed_owner);
+
+    // The new mask holds for the next job of the ring
+    if (!flip_waiting) begin
+      ond_tb_job next_job = copy_job(tag++, 0, result_addr(1));
+      ond_tb_expect next_q;
+      ond_tb_record record;
+      place_job(next_job, 1, next_q, 1);
+      take_fault_record(record, hung);
+      ond_tb_report::check(
+          !hung && next_q.record.error == ErrPermission && record.error == ErrPermission &&
+                           record.index == next_q.record.index,
+          $sformatf("%s: next job record %s, expected PERMISSION", what, record.describe()));
+      mem.revoke(placed_owner);
+      set_ring_mask(1, 'h3FF);
+    end
   end
   commit_clean_job(tag, vector);
 endtask
