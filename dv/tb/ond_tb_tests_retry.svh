@@ -891,19 +891,27 @@ task test_fault_fetch_record_retry();
   commit_clean_job(tag, vector);
 endtask
 
-// A RETRY HELD BY STOP
+// A RETRY HELD BY STOP OR FATAL
 localparam int unsigned RetryHeldCycles = 500;
 
-// The first attempt of a job on ring 1 fails by a counter flip while
-// CTRL.STOP is set, so the retry waits, for 500 cycles here. In the
-// first case software takes slot 0 out of the ring's mask and clears STOP:
-// the retry runs with the masks of the first hand-over and passes, and the
-// next job of the ring, which uses slot 0, ends with PERMISSION. In the
-// second case a descriptor word is flipped while the retry waits, after the
-// check of the kept words, so the retry fails by parity.
+// The first attempt of a job on ring 1 fails by a counter flip, and its
+// retry is held back, by CTRL.STOP in the first two cases and by FATAL in
+// the third. A held retry is no running job, so STATUS reads IDLE (and
+// STOPPED) while it waits. In the first case software takes slot 0 out of
+// the ring's mask before it clears STOP: the retry runs with the masks of
+// the first hand-over and passes, and the next job of the ring, which uses
+// slot 0, ends with PERMISSION. In the second case a descriptor word is
+// flipped while the retry waits, after the check of the kept words, so the
+// retry fails by parity. In the third case the first attempt's record write
+// gets SLVERR, and the retry runs once FATAL is cleared.
 task test_fault_retry_stopped();
   ond_tb_case vector = first_case(MinLogN);
   int unsigned tag = 16'hDA00;
+  string names[3] = '{
+      "RING_MASK written while the retry waits under STOP",
+      "descriptor word flipped while the retry waits under STOP",
+      "retry held by FATAL after a failed record write"
+  };
   int handover_site;
   int counter_site;
   if (!require_injector()) return;
@@ -916,14 +924,18 @@ task test_fault_retry_stopped();
   load_params(vector);
   mem.pack(operand_addr(0), 32, vector.a);
 
-  for (int unsigned flip_waiting = 0; flip_waiting <= 1; flip_waiting++) begin
+  foreach (names[k]) begin
     ond_tb_job job = transform_job(tag++, result_addr(0));
     ond_tb_expect expect_q;
-    ond_tb_record first;
+    ond_tb_record first = new();
     ond_tb_record retry;
+    bit by_fatal = k == 2;
+    bit flip_waiting = k == 1;
     bit hung;
+    bit reached;
     u64_t start;
     logic [31:0] status;
+    logic [31:0] words[4];
     int unsigned word = 4 + 4 * rng.below(2);
     int unsigned wrong;
     int unsigned written;
@@ -931,9 +943,7 @@ task test_fault_retry_stopped();
     logic [31:0] faults_before;
     logic [31:0] idle_after;
     logic [31:0] faults_after;
-    string what = flip_waiting ? $sformatf(
-        "descriptor word %0d flipped while the retry waits under STOP", word
-    ) : "RING_MASK written while the retry waits under STOP";
+    string what = names[k];
 
     read_counts(idle_before, faults_before);
     clear_fault_log();
@@ -942,15 +952,29 @@ task test_fault_retry_stopped();
     place_job(job, 1, expect_q, 0);
     prefill(expect_q);
     watch_store(expect_q.stores[0].addr, expect_q.stores[0].length);
+    if (by_fatal) mem.add_error(record_addr(cpl_cons), RecordBytes, RespSlverr);
     lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
     start = cycle;
     while (job_starts.size() == 0 && cycle - start < 5000) wait_cycles(1);
-    lite_write(reg_addr("OND_CTRL"), 32'h1);
+    if (!by_fatal) lite_write(reg_addr("OND_CTRL"), 32'h1);
 
-    take_fault_record(first, hung);
+    // The first attempt's record, written or kept in FATAL_RECORD0-3
+    if (by_fatal) begin
+      wait_bit(reg_addr("OND_STATUS"), StatusFatal, 1, 50_000, reached);
+      hung = !reached;
+      if (reached) begin
+        for (int w = 0; w < 4; w++) lite_read(FatalRecordAddr + 12'(4 * w), words[w]);
+        first.decode(words[0], words[1], words[2], words[3]);
+      end
+      mem.clear_errors();
+    end else begin
+      take_fault_record(first, hung);
+      if (!hung) wait_bit(reg_addr("OND_STATUS"), StatusStopped, 1, 5000, reached);
+    end
     if (hung) begin
       ond_tb_report::check(0, {what, ": no first record (hang)"});
       lite_write(reg_addr("OND_CTRL"), 32'h0);
+      clear_fatal();
       recover_engine();
       lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
       continue;
@@ -961,10 +985,16 @@ task test_fault_retry_stopped();
              status);
     ond_tb_report::check(
         first.error == ErrFault && first.detector != 0 && first.attempt == 0 &&
-                         first.ring == 1 && first.index == expect_q.record.index,
+                         first.ring == 1 && first.index == expect_q.record.index &&
+                         first.tag == job.tag,
         $sformatf("%s: first record %s", what, first.describe()));
     ond_tb_report::check(job_starts.size() == 1, $sformatf(
-                         "%s: the retry started under STOP (%0d starts)", what, job_starts.size()));
+                         "%s: the retry was not held back (%0d starts)", what, job_starts.size()));
+    ond_tb_report::check(
+        status == (by_fatal ? 32'h5 : 32'h3), $sformatf(
+        "%s: STATUS %h while the retry waits, expected %h", what, status, by_fatal ? 32'h5 : 32'h3
+        ));
+    check_ring_cons(1, expect_q.record.index, {what, ": while the retry waits"});
 
     // Change while the retry waits, then let it go
     if (flip_waiting) begin
@@ -974,10 +1004,11 @@ task test_fault_retry_stopped();
       start = cycle;
       while (fault_flips < 2 && cycle - start < 100) wait_cycles(1);
       ond_tb_report::check(fault_flips == 2, {what, ": the waiting flip was not applied"});
-    end else begin
+    end else if (!by_fatal) begin
       set_ring_mask(1, 'h3FE);
     end
-    lite_write(reg_addr("OND_CTRL"), 32'h0);
+    if (by_fatal) clear_fatal();
+    else lite_write(reg_addr("OND_CTRL"), 32'h0);
 
     take_fault_record(retry, hung);
     if (hung) begin
@@ -1021,7 +1052,7 @@ task test_fault_retry_stopped();
     mem.revoke(placed_owner);
 
     // The new mask holds for the next job of the ring
-    if (!flip_waiting) begin
+    if (k == 0) begin
       ond_tb_job next_job = copy_job(tag++, 0, result_addr(1));
       ond_tb_expect next_q;
       ond_tb_record record;
