@@ -226,10 +226,11 @@ fault_record_halting        an error record sent again on a ring with
 fault_fetch_record_retry    a descriptor fetch of ring 2 flipped while ring 0's
                             record is sent again: both jobs right,
                             IDLE_FAULT_COUNT up by two, no FATAL
-fault_retry_stopped         a retry held by CTRL.STOP: a RING_MASK write while
-                            it waits does not reach it and holds for the next
-                            job; a descriptor word flipped while it waits
-                            fails it by parity
+fault_retry_stopped         a retry held by CTRL.STOP, with STATUS IDLE and
+                            STOPPED: a RING_MASK write while it waits does not
+                            reach it and holds for the next job; a descriptor
+                            word flipped while it waits fails it by parity; a
+                            retry held by FATAL runs after CLEAR_FATAL
 ==========================  ====================================================
 
 The fault tests need the injection module and run from ``tb_fault_<build>.f``.
