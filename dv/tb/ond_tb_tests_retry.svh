@@ -903,14 +903,18 @@ localparam int unsigned RetryHeldCycles = 500;
 // slot 0, ends with PERMISSION. In the second case a descriptor word is
 // flipped while the retry waits, after the check of the kept words, so the
 // retry fails by parity. In the third case the first attempt's record write
-// gets SLVERR, and the retry runs once FATAL is cleared.
+// gets SLVERR, and the retry runs once FATAL is cleared. In the fourth the
+// ring is disabled while the retry waits, and the retry, as part of a job
+// already started, still runs. In the fifth a reset drops the retry.
 task test_fault_retry_stopped();
   ond_tb_case vector = first_case(MinLogN);
   int unsigned tag = 16'hDA00;
-  string names[3] = '{
+  string names[5] = '{
       "RING_MASK written while the retry waits under STOP",
       "descriptor word flipped while the retry waits under STOP",
-      "retry held by FATAL after a failed record write"
+      "retry held by FATAL after a failed record write",
+      "ring disabled while the retry waits under STOP",
+      "reset while the retry waits under STOP"
   };
   int handover_site;
   int counter_site;
@@ -996,8 +1000,26 @@ task test_fault_retry_stopped();
         ));
     check_ring_cons(1, expect_q.record.index, {what, ": while the retry waits"});
 
+    // A reset drops the held retry, so no record of it may come after
+    if (k == 4) begin
+      bit arrived;
+      fault_armed = 0;
+      recover_engine();
+      lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
+      record_within(QuietCycles, arrived);
+      ond_tb_report::check(!arrived, {what, ": a record after the reset"});
+      if (arrived) begin
+        take_fault_record(retry, hung);
+        $display("CASE: %s: record after the reset %s", what, retry.describe());
+      end
+      check_cpl_prod(cpl_cons, {what, ": after the reset"});
+      continue;
+    end
+
     // Change while the retry waits, then let it go
-    if (flip_waiting) begin
+    if (k == 3) begin
+      lite_write(ring_reg_addr("OND_RING_CTRL", 1), 0);
+    end else if (flip_waiting) begin
       fault_in_attempt = -1;
       arm_fault(handover_site, handover_lo["descriptor"] + 32 * word + rng.below(32), 0, WhenAny,
                 1);
@@ -1050,6 +1072,7 @@ task test_fault_retry_stopped();
         ));
     check_ring_cons(1, expect_q.record.index + 1, what);
     mem.revoke(placed_owner);
+    if (k == 3) lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable | RingRetry);
 
     // The new mask holds for the next job of the ring
     if (k == 0) begin
