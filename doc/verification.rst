@@ -229,8 +229,10 @@ fault_fetch_record_retry    a descriptor fetch of ring 2 flipped while ring 0's
 fault_retry_stopped         a retry held by CTRL.STOP, with STATUS IDLE and
                             STOPPED: a RING_MASK write while it waits does not
                             reach it and holds for the next job; a descriptor
-                            word flipped while it waits fails it by parity; a
-                            retry held by FATAL runs after CLEAR_FATAL
+                            word flipped while it waits fails it by parity; it
+                            still runs when its ring is disabled meanwhile; a
+                            reset drops it; a retry held by FATAL runs after
+                            CLEAR_FATAL
 ==========================  ====================================================
 
 The fault tests need the injection module and run from ``tb_fault_<build>.f``.
