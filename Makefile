@@ -33,7 +33,8 @@ TOP_TESTS_small := model_selftest param_and_multiply roundtrip target_multiply \
                    fault_store_flag reset_state fault_commit fault_aw fault_prefetch fault_counters \
                    fault_escape fault_valid_held fault_fetch_stuck fault_handover fault_record_aw \
                    fault_handover_retry fault_record_aw_running fault_retry_secret \
-                   fault_record_halting fault_fetch_record_retry fault_retry_stopped
+                   fault_record_halting fault_fetch_record_retry fault_retry_stopped \
+                   fault_record_aw_each
 TOP_TESTS_large := $(TOP_TESTS_small) target_busy
 
 # The fault campaign runs 2,000 jobs, past the testbench's default watchdog

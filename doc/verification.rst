@@ -233,6 +233,9 @@ fault_retry_stopped         a retry held by CTRL.STOP, with STATUS IDLE and
                             still runs when its ring is disabled meanwhile; a
                             reset drops it; a retry held by FATAL runs after
                             CLEAR_FATAL
+fault_record_aw_each        one AW flip in each of two records in a row, and
+                            in a FETCH_SLVERR record: each lands once,
+                            IDLE_FAULT_COUNT counts each, no FATAL
 ==========================  ====================================================
 
 The fault tests need the injection module and run from ``tb_fault_<build>.f``.

@@ -400,6 +400,7 @@ class ond_tb_env;
       "fault_record_halting": test_fault_record_halting();
       "fault_fetch_record_retry": test_fault_fetch_record_retry();
       "fault_retry_stopped": test_fault_retry_stopped();
+      "fault_record_aw_each": test_fault_record_aw_each();
       default: give_up($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -591,6 +591,7 @@ module ond_tb_fault_inject
       // One flip a request, some cycles after the job starts
       // A fetch flip may come before any job has started
       if (ond_tb_env::fault_armed && (ond_tb_env::fault_when == ond_tb_env::WhenFetch ||
+          ond_tb_env::fault_without_job ||
           ond_tb_env::job_starts.size() != 0 &&
           clock >= ond_tb_env::job_starts[0] + ond_tb_env::fault_delay)) begin
         int unsigned bit_index;

@@ -61,6 +61,7 @@ static int unsigned fault_slot;
 static int unsigned fault_position;
 static int unsigned fault_flip_limit = 1;  // above 1, the trigger rearms after each flip
 static int fault_in_attempt = -1;  // when not negative, flip only while that job start runs
+static bit fault_without_job;  // the trigger may fire before any job has started
 
 // Outcome
 static u64_t fault_clock;
@@ -154,6 +155,7 @@ function void clear_fault_log();
   fault_count = 1;
   fault_flip_limit = 1;
   fault_in_attempt = -1;
+  fault_without_job = 0;
   fault_flips = 0;
   late_strobes = 0;
   held_beat_strobed = 0;

@@ -1091,3 +1091,151 @@ task test_fault_retry_stopped();
   end
   commit_clean_job(tag, vector);
 endtask
+
+// ONE RECORD AW FLIP IN EACH OF TWO RECORDS
+// Two records in a row each have their AW address flipped once before
+// AWVALID. Each is formed again and lands, and neither makes FATAL, because
+// only a second failure of the same record does. Then a FETCH_SLVERR record
+// is flipped once in the same way and still lands with the fetched TAG.
+task test_fault_record_aw_each();
+  ond_tb_case vector = first_case(MinLogN);
+  int unsigned tag = 16'hDB00;
+  int site;
+  if (!require_injector()) return;
+  dut_assertions_off = 1;  // flips break the design's own invariants on purpose
+  site = site_named("dma aw_addr_q");
+  if (site < 0) return;
+  setup_engine(RingEnable);
+  lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+  lite_write(ring_reg_addr("OND_RING_CTRL", 2), RingEnable);
+  load_params(vector);
+  mem.pack(operand_addr(0), 32, vector.a);
+
+  // TWO RECORDS
+  begin
+    ond_tb_job first = load_only_job(tag++, 1);
+    ond_tb_job second = load_only_job(tag++, 2);
+    ond_tb_expect first_q;
+    ond_tb_expect second_q;
+    ond_tb_record records[2];
+    bit hung = 0;
+    bit armed;
+    u64_t first_at = record_addr(cpl_cons);
+    u64_t second_at = record_addr(cpl_cons + 1);
+    int unsigned strays = mem.stray_writes;
+    int unsigned protocol_before = ond_tb_report::protocol_failures;
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    logic [31:0] idle_after;
+    logic [31:0] faults_after;
+    logic [31:0] value;
+    string what = "one AW flip in each of two records";
+
+    lite_write(reg_addr("OND_IRQ_STATUS"), 32'h7);
+    read_counts(idle_before, faults_before);
+    mem.fill(first_at, 2 * RecordBytes, Prefill);
+    clear_fault_log();
+    watch_store(first_at, RecordBytes);
+    arm_fault(site, 4 + rng.below(site_widths[site] - 4), 0, WhenAwPending, 1);
+    place_job(first, 0, first_q, 0);
+    place_job(second, 1, second_q, 0);
+    lite_write(ring_reg_addr("OND_RING_PROD", 0), ring_prod[0] & 16'hFFFF);
+    lite_write(ring_reg_addr("OND_RING_PROD", 1), ring_prod[1] & 16'hFFFF);
+    arm_after_first(site, 4 + rng.below(site_widths[site] - 4), WhenAwPending, 1, armed);
+    watch_store(second_at, RecordBytes);
+    foreach (records[r]) if (!hung) take_fault_record(records[r], hung);
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no completion record (hang)"});
+      recover_engine();
+      lite_write(ring_reg_addr("OND_RING_CTRL", 1), RingEnable);
+      lite_write(ring_reg_addr("OND_RING_CTRL", 2), RingEnable);
+    end else begin
+      $display("CASE: %s: records %s and %s", what, records[0].describe(), records[1].describe());
+      ond_tb_report::check(armed && fault_flips == 2, $sformatf(
+                           "%s: %0d flips applied, expected 2", what, fault_flips));
+      check_clean(records[0], first_q, first.tag, {what, ": first record"});
+      check_clean(records[1], second_q, second.tag, {what, ": second record"});
+      read_counts(idle_after, faults_after);
+      ond_tb_report::check(idle_after == idle_before + 2 && faults_after == faults_before,
+                           $sformatf(
+                           "%s: IDLE_FAULT_COUNT %0d (was %0d), FAULT_COUNT %0d (was %0d)",
+                           what,
+                           idle_after,
+                           idle_before,
+                           faults_after,
+                           faults_before
+                           ));
+      lite_read(reg_addr("OND_STATUS"), value);
+      ond_tb_report::check(value[StatusFatal] == 1'b0, {what, ": STATUS.FATAL set"});
+      check_cpl_prod(cpl_cons, {what, ": two records written"});
+      check_ring_cons(0, first_q.record.index + 1, what);
+      check_ring_cons(1, second_q.record.index + 1, what);
+      ond_tb_report::check(mem.stray_writes == strays, {what, ": bytes written outside the buffers"
+                           });
+      ond_tb_report::check(ond_tb_report::protocol_failures == protocol_before, $sformatf(
+                           "%s: %0d manager port protocol failures",
+                           what,
+                           ond_tb_report::protocol_failures - protocol_before
+                           ));
+    end
+    fault_armed = 0;
+    lite_read(reg_addr("OND_STATUS"), value);
+    if (value[StatusFatal]) clear_fatal();
+  end
+
+  // A FETCH_SLVERR RECORD
+  begin
+    ond_tb_job job = load_only_job(tag++, 1);
+    ond_tb_record record;
+    bit hung;
+    int unsigned ring = 2;
+    int unsigned index = ring_prod[ring];
+    u64_t record_at = record_addr(cpl_cons);
+    logic [31:0] idle_before;
+    logic [31:0] faults_before;
+    logic [31:0] idle_after;
+    logic [31:0] faults_after;
+    logic [31:0] value;
+    string what = "one AW flip of a FETCH_SLVERR record";
+
+    lite_write(reg_addr("OND_IRQ_STATUS"), 32'h7);
+    read_counts(idle_before, faults_before);
+    mem.fill(record_at, RecordBytes, Prefill);
+    clear_fault_log();
+    watch_store(record_at, RecordBytes);
+    arm_fault(site, 4 + rng.below(site_widths[site] - 4), 0, WhenAwPending, 1);
+    fault_without_job = 1;  // a fetch error record follows no job start
+    mem.add_error(descriptor_addr(ring, index), 16, RespSlverr);
+    post_raw(job, ring);
+    take_fault_record(record, hung);
+    mem.clear_errors();
+    what = {what, ", ", fault_text()};
+    if (hung) begin
+      ond_tb_report::check(0, {what, ": no completion record (hang)"});
+      recover_engine();
+    end else begin
+      $display("CASE: %s: record %s", what, record.describe());
+      ond_tb_report::check(fault_flips == 1, {what, ": flip applied before AWVALID"});
+      ond_tb_report::check(
+          record.error == ErrFetchSlverr && record.ring == ring && record.index == index, $sformatf(
+          "%s: record %s", what, record.describe()));
+      read_counts(idle_after, faults_after);
+      ond_tb_report::check(idle_after == idle_before + 1 && faults_after == faults_before,
+                           $sformatf(
+                           "%s: IDLE_FAULT_COUNT %0d (was %0d), FAULT_COUNT %0d (was %0d)",
+                           what,
+                           idle_after,
+                           idle_before,
+                           faults_after,
+                           faults_before
+                           ));
+      lite_read(reg_addr("OND_STATUS"), value);
+      ond_tb_report::check(value[StatusFatal] == 1'b0, {what, ": STATUS.FATAL set"});
+      check_halted(ring, 1, what);
+      check_ring_cons(ring, index + 1, what);
+      lite_write(ring_reg_addr("OND_RING_STATUS", ring), 1);
+    end
+    fault_armed = 0;
+  end
+  commit_clean_job(tag, vector);
+endtask
