@@ -474,8 +474,8 @@ LEAK_LIBERTY   = $(addprefix $(ASAP7_PLATFORM)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_n
 # never meets the data, so their cells get no probe of their own. Their
 # registers are still tested bit by bit, and as members of other probes.
 LEAK_SKIP     := u_regs/ u_prng/ u_uniform/
-LEAK_FLAGS    := --cc --exe --build -O2 --public-flat-rw --assert -Wno-fatal -Wno-lint -Wno-style \
-                 -CFLAGS "-O2 -std=c++17" -j 2
+LEAK_FLAGS    := --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style \
+                 -CFLAGS "-O1 -std=c++17" -j 2
 
 # name:traces:window:eta:q:percent of cycles with output ready:seed
 LEAK_SHORT    := short:6000:40:3:3329:100:leak-short
@@ -495,9 +495,9 @@ $(LEAK_DIR)/probes.txt: $(LEAK_DIR)/synth/ond_smp_top.v dv/sampler/leak/probes.p
 	$(PYTHON) dv/sampler/leak/probes.py $< $(LEAK_DIR)/synth/registers.tsv $@ \
 	  --liberty $(LEAK_LIBERTY) --skip $(LEAK_SKIP)
 
-$(LEAK_DIR)/obj/leak: $(LEAK_SOURCES) dv/sampler/leak/leak_main.cpp
+$(LEAK_DIR)/obj/leak: $(LEAK_SOURCES) dv/sampler/leak/leak_main.cpp dv/sampler/leak/public.vlt
 	@mkdir -p $(LEAK_DIR)
-	verilator $(LEAK_FLAGS) -F rtl/ond_sampler.f dv/sampler/leak/leak_main.cpp \
+	verilator $(LEAK_FLAGS) dv/sampler/leak/public.vlt -F rtl/ond_sampler.f dv/sampler/leak/leak_main.cpp \
 	  --top-module ond_smp_top -Mdir $(LEAK_DIR)/obj -o leak > $(LEAK_DIR)/build.log 2>&1 \
 	  || { tail -20 $(LEAK_DIR)/build.log; exit 1; }
 

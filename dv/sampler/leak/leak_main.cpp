@@ -342,11 +342,15 @@ class Bench {
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
     idle_inputs();
-    dut_->eval();
-    for (int index = 0; index < 4; ++index) tick();
+    for (int index = 0; index < 4; ++index) {
+      dut_->eval();
+      tick();
+    }
     dut_->rst_ni = 1;
-    dut_->eval();
-    for (int index = 0; index < 4; ++index) tick();
+    for (int index = 0; index < 4; ++index) {
+      dut_->eval();
+      tick();
+    }
   }
 
   void write_register(uint32_t address, uint32_t value) {
@@ -389,11 +393,13 @@ class Bench {
     dut_->entropy_valid_i = 0;
   }
 
+  // The falling edge is evaluated together with the next inputs, so every
+  // caller must evaluate the model before its next tick. Nothing in the
+  // sampler uses that edge, and this saves a third of the evaluations.
   void tick() {
     dut_->clk_i = 1;
     dut_->eval();
     dut_->clk_i = 0;
-    dut_->eval();
     ++cycle_;
   }
 
