@@ -478,7 +478,10 @@ LEAK_FLAGS    := --cc --exe --build -O2 --assert -Wno-fatal -Wno-lint -Wno-style
                  -CFLAGS "-O1 -std=c++17" -j 2
 
 # name:traces:window:eta:q:percent of cycles with output ready:seed
-LEAK_SHORT    := short:6000:40:3:3329:100:leak-short
+# Two generator instances on one IV show at q = 17 within a few thousand
+# traces, but not at q = 3,329, so the short run has a second configuration.
+LEAK_SHORT    := short:6000:40:3:3329:100:leak-short \
+                 short-q17:3000:40:2:17:100:leak-short-small-q
 LEAK_FULL     := eta3-q3329:20000:64:3:3329:100:leak-full-kyber \
                  eta2-q17:20000:64:2:17:100:leak-full-small-q \
                  eta3-q2147483647-stalls:20000:64:3:2147483647:80:leak-full-wide-q-stalls
@@ -516,7 +519,7 @@ endef
 
 $(foreach run,$(LEAK_SHORT) $(LEAK_FULL),$(eval $(call leak_rule,$(run))))
 
-sampler-leak: $(LEAK_DIR)/$(call leak_field,$(LEAK_SHORT),1).txt
+sampler-leak: $(foreach run,$(LEAK_SHORT),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
 
 sampler-leak-full: $(foreach run,$(LEAK_FULL),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
 
