@@ -519,7 +519,41 @@ endef
 
 $(foreach run,$(LEAK_SHORT) $(LEAK_FULL),$(eval $(call leak_rule,$(run))))
 
-sampler-leak: $(foreach run,$(LEAK_SHORT),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
+# Exact check of the masked adder alone. Every sharing and fresh bit of one
+# coefficient is enumerated at eta 2 and 3, and each glitch-extended probe of
+# the adder's own netlist, output ports included, must then have the same
+# distribution for every secret.
+EXACT_DIR     := $(LEAK_DIR)/popcount
+EXACT_LIST    := dv/sampler/leak/popcount.f
+EXACT_SOURCES := $(addprefix rtl/sampler/,ond_smp_pkg.sv ond_smp_and.sv ond_smp_popcount.sv)
+
+$(EXACT_DIR)/synth/ond_smp_popcount.v: $(EXACT_SOURCES) $(EXACT_LIST) $(LEAK_SDC)
+	@mkdir -p $(EXACT_DIR)/synth
+	$(SYNTH) $(SYNTH_SCRIPT) ond_smp_popcount $(EXACT_LIST) $(LEAK_SDC) $(EXACT_DIR)/synth \
+	  $(ASAP7_PLATFORM) > $(EXACT_DIR)/synth/synth.log 2>&1 \
+	  || { tail -20 $(EXACT_DIR)/synth/synth.log; exit 1; }
+
+$(EXACT_DIR)/probes.txt: $(EXACT_DIR)/synth/ond_smp_popcount.v dv/sampler/leak/probes.py
+	$(PYTHON) dv/sampler/leak/probes.py $< $(EXACT_DIR)/synth/registers.tsv $@ \
+	  --liberty $(LEAK_LIBERTY) --observed group0_i group1_i fresh_i --outputs
+
+$(EXACT_DIR)/obj/exact: $(EXACT_SOURCES) $(EXACT_LIST) dv/sampler/leak/exact_main.cpp dv/sampler/leak/public.vlt
+	@mkdir -p $(EXACT_DIR)
+	verilator $(LEAK_FLAGS) dv/sampler/leak/public.vlt -F $(EXACT_LIST) dv/sampler/leak/exact_main.cpp \
+	  --top-module ond_smp_popcount -Mdir $(EXACT_DIR)/obj -o exact > $(EXACT_DIR)/build.log 2>&1 \
+	  || { tail -20 $(EXACT_DIR)/build.log; exit 1; }
+
+$(EXACT_DIR)/eta%.txt: $(EXACT_DIR)/obj/exact $(EXACT_DIR)/probes.txt FORCE
+	@echo "run exact probe check of the adder, eta $*"
+	@$(EXACT_DIR)/obj/exact +probes=$(EXACT_DIR)/probes.txt +report=$@ +eta=$* \
+	  > $(EXACT_DIR)/eta$*.log 2>&1; status=$$?; cat $(EXACT_DIR)/eta$*.log; exit $$status
+
+.PHONY: sampler-leak-exact
+sampler-leak-exact: $(EXACT_DIR)/eta3.txt $(EXACT_DIR)/eta2.txt
+
+# The exact check is listed last, so that a serial run still gives the t-test
+# figures of a planted bug that the exact check catches.
+sampler-leak: $(foreach run,$(LEAK_SHORT),$(LEAK_DIR)/$(call leak_field,$(run),1).txt) sampler-leak-exact
 
 sampler-leak-full: $(foreach run,$(LEAK_FULL),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
 

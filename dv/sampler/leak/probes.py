@@ -64,7 +64,7 @@ def read_netlist(path, library):
         sys.exit(f"{path}: expected one flat module, found {len(modules)}")
     cells = {}
     aliases = {}
-    inputs = set()
+    ports = {"input": [], "output": []}
     for statement in modules[0].split(";"):
         statement = statement.strip()
         if not statement:
@@ -72,8 +72,8 @@ def read_netlist(path, library):
         word = statement.split()[0]
         if word == "module" or word == "endmodule":
             continue
-        if word == "input":
-            declared = statement[len("input"):].strip()
+        if word in ports:
+            declared = statement[len(word):].strip()
             width = re.match(r"\[(\d+):(\d+)\]\s*(.*)", declared)
             names = (width.group(3) if width else declared).split(",")
             for name in names:
@@ -81,11 +81,11 @@ def read_netlist(path, library):
                 if width:
                     high, low = int(width.group(1)), int(width.group(2))
                     for bit in range(min(high, low), max(high, low) + 1):
-                        inputs.add(f"{name}[{bit}]")
+                        ports[word].append(f"{name}[{bit}]")
                 else:
-                    inputs.add(name)
+                    ports[word].append(name)
             continue
-        if word in ("output", "inout", "wire", "reg"):
+        if word in ("inout", "wire", "reg"):
             continue
         if word == "assign":
             target, _, source = statement[len("assign"):].partition("=")
@@ -99,7 +99,7 @@ def read_netlist(path, library):
             sys.exit(f"{path}: cell {name} of type {kind} is in no Liberty file given")
         pins = {pin: plain(net) for pin, net in CONNECTION.findall(match.group(3))}
         cells[name] = (kind, pins)
-    return cells, aliases, inputs
+    return cells, aliases, set(ports["input"]), ports["output"]
 
 
 def read_record(path):
@@ -135,10 +135,13 @@ def main():
                         help="data inputs that the harness drives and reads")
     parser.add_argument("--skip", nargs="*", default=[],
                         help="register name prefixes whose cells get no probe of their own")
+    parser.add_argument("--outputs", action="store_true",
+                        help="also place a probe on every output port bit, for a unit whose outputs "
+                             "feed registers of the next unit")
     args = parser.parse_args()
 
     library = read_liberty(args.liberty)
-    cells, aliases, inputs = read_netlist(args.netlist, library)
+    cells, aliases, inputs, outputs = read_netlist(args.netlist, library)
     record = read_record(args.record)
 
     # Net drivers: a cell output pin, or a top input
@@ -191,6 +194,14 @@ def main():
     sys.setrecursionlimit(100000)
     probes = collections.defaultdict(set)
     dropped = set()
+
+    def add_leaves(target, net):
+        for leaf in leaves(net, set()):
+            if leaf in inputs and register_of(leaf) not in args.observed:
+                dropped.add(register_of(leaf))
+            else:
+                probes[target].add(leaf)
+
     for name in sorted(registers):
         source = record[name]
         if any(source.startswith(prefix) for prefix in args.skip):
@@ -198,11 +209,10 @@ def main():
         kind, pins = cells[name]
         for pin, net in pins.items():
             if pin in library[kind]["inputs"] and pin not in CLOCK_PINS:
-                for leaf in leaves(net, set()):
-                    if leaf in inputs and register_of(leaf) not in args.observed:
-                        dropped.add(register_of(leaf))
-                    else:
-                        probes[source].add(leaf)
+                add_leaves(source, net)
+    if args.outputs:
+        for port in outputs:
+            add_leaves(port, port)
 
     # One line per distinct fan-in; registers with the same fan-in share it
     by_members = collections.OrderedDict()
