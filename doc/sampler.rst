@@ -594,7 +594,8 @@ Leakage
 -------
 
 Target S2 is checked by a fixed-versus-random Welch t-test in simulation.
-Verilator builds the RTL with every variable public, and a C++ harness
+Verilator builds the RTL with every register and the two data inputs public
+(``dv/sampler/leak/public.vlt``), and a C++ harness
 (``dv/sampler/leak/leak_main.cpp``) reads every register named ``*_q`` in
 every cycle. Both input shares are random, and the entropy port offers a new
 random word in every cycle, so the mask generator is reseeded with fresh
@@ -635,6 +636,21 @@ leakage assessment, we split the traces by polynomial number into two
 independent halves, and a point fails when abs(t) exceeds 4.5 in both halves with
 the same sign. The report gives the largest abs(t) over all traces and the
 largest that both halves reach.
+
+The masked adder is also checked exactly, by enumeration rather than by
+sampling (``make sampler-leak-exact``, part of ``make sampler-leak``). The
+adder is synthesized alone, and ``probes.py`` places a probe on every register
+cell and on every output bit of that netlist. Its members are register bits
+and bits of the share and fresh inputs. A second harness
+(``dv/sampler/leak/exact_main.cpp``) drives a Verilator model of the adder
+with every sharing of one coefficient and every value of its eight fresh
+bits: 64 secrets of 2^14 sharings each at eta 3, and 16 secrets of 2^12 each
+at eta 2. A coefficient enters every fourth cycle, so the other stages are
+empty and zero. The members of one probe that sit at different stages belong
+to different coefficients, whose masks and fresh bits are independent, so
+each stage group of a probe is checked on its own. A group passes when the
+counts of its values are exactly the same for every secret. The check covers
+the adder only, and takes its inputs as ideal shares and fresh bits.
 
 Formal
 ------
@@ -703,17 +719,29 @@ with every polynomial. The same file list is part of the top-level
 testbench, so every test of ``make sampler-test`` also runs these properties
 as concurrent assertions.
 
-Results of ``make sampler-leak`` (eta 3, q = 3,329, n = 256, window of 40
-cycles, output always ready):
+``make sampler-leak`` runs two configurations, both at n = 256 with a window
+of 40 cycles and the output always ready: 6,000 traces at eta 3 and
+q = 3,329, and 3,000 traces at eta 2 and q = 17. Its results:
 
-======================  ==========  ===========  =================  ===========================
-test                    traces      tests        largest abs(t)     largest abs(t), both halves
-======================  ==========  ===========  =================  ===========================
-register bits           6,000       344,840      5.90               2.80
-Hamming distances       6,000       7,840        3.42               2.10
-probe bit pairs         6,000       5,792,960    5.06               3.10
-probe tuples            6,000       501,680      4.72               3.04
-======================  ==========  ===========  =================  ===========================
+=================  ======================  ======  ===========  ==============  ===========
+configuration      test                    traces  tests        largest abs(t)  both halves
+=================  ======================  ======  ===========  ==============  ===========
+eta 3, q = 3,329   register bits           6,000   344,840      5.90            2.80
+\                  Hamming distances       6,000   7,840        3.42            2.10
+\                  probe bit pairs         6,000   5,792,960    5.06            3.10
+\                  probe tuples            6,000   501,680      4.72            3.04
+eta 2, q = 17      register bits           3,000   344,840      4.19            2.82
+\                  Hamming distances       3,000   7,840        4.00            2.01
+\                  probe bit pairs         3,000   3,319,560    5.11            2.97
+\                  probe tuples            3,000   310,960      4.78            2.62
+=================  ======================  ======  ===========  ==============  ===========
+
+The exact check of the adder finds no probe group that depends on the
+secret: 98 stage groups of 80 probes at eta 3 and 95 at eta 2, the widest of
+9 bits. The whole of ``make sampler-leak``, from an empty build folder and
+with both syntheses and model builds, took 444 s, and 380 s of processor
+time, while the machine ran about twenty other jobs on its eight cores. It
+was not timed on a quiet machine.
 
 ``make sampler-leak-full`` runs 20,000 traces in each of three
 configurations, with a window of 64 cycles: eta 3 at q = 3,329, eta 2 at
@@ -744,38 +772,61 @@ to 27 cycles after the first beat, so that window follows coefficients 0 to
 whole passage, and no run used n above 256.
 
 Masking bugs are planted in copies of the RTL by the mutant script (rows M35
-to M40 of ``dv/mutants/table.tsv``) and run through ``make sampler-leak``:
+to M40 of ``dv/mutants/table.tsv``) and run through ``make sampler-leak``,
+which stops at the first configuration that finds a leak:
 
 ====  ==================================================  ===============================================
 row   bug                                                 largest abs(t) of the short run (both halves)
 ====  ==================================================  ===============================================
-M35   two gadgets share one fresh bit                     caught: bits 27.5 (19.4), distances 36.0 (25.1),
-                                                          pairs 12.5 (8.6), tuples 13.3 (9.1)
-M36   two generator instances take one IV                 not caught: 3.3 at most
-M37   a gadget without its share-0 cross-domain register  caught by (b) only: pairs 57.6 (40.1), tuples
-                                                          11.0 (7.8)
-M38   z not registered before it meets b0                 caught by (b) only: pairs 77.3 (54.0), tuples
-                                                          25.5 (17.5)
-M39   the refresh before the third-level gadget removed   not caught: 3.1 at most
-M40   z written into the share-1 register of a lane       caught by the low-bit tuples only: 17.7 (12.3)
+M35   two gadgets share one fresh bit                     caught at q = 3,329: bits 27.5 (19.4), distances
+                                                          36.0 (25.1), pairs 12.5 (8.6), tuples 13.3 (9.1)
+M36   two generator instances take one IV                 caught at q = 17 only: pairs 15.3 (10.6), with
+                                                          3.3 at most in both halves at q = 3,329
+M37   a gadget without its share-0 cross-domain register  caught at q = 3,329 by (b) only: pairs 57.6
+                                                          (40.1), tuples 11.0 (7.8)
+M38   z not registered before it meets b0                 caught at q = 3,329 by (b) only: pairs 77.3
+                                                          (54.0), tuples 25.5 (17.5)
+M39   the refresh before the third-level gadget removed   not caught: 3.1 at most in both configurations,
+                                                          and no exact-check group depends on the secret
+M40   z written into the share-1 register of a lane       caught at q = 3,329 by the low-bit tuples only:
+                                                          17.7 (12.3)
 ====  ==================================================  ===============================================
 
 M40 also breaks the output values, which the run reports as mismatches. M37
 and M38 show the point of part (b): the register values stay masked, and
-only a probe on the cone of the next register sees both shares.
+only a probe on the cone of the next register sees both shares. The exact
+check of the adder, run by hand on copies with M35 and M37, finds 10 and 7
+probe groups that depend on the secret.
 
-M36 does leak at first order. Lane 1's candidates become lane 0's shifted by
-two bits, so where both lanes pop entries of one keystream step, the probe on
-``partial_s0_q`` holds both lanes' share-0 values under related masks. The
-relation passes through the reduction mod q and a random sign per lane, so
-the short run misses it. The eta 2, q = 17 configuration of
-``make sampler-leak-full``, run on the mutant, catches it in the bit pairs of
-``low_s0_q`` and ``twice_s0_q`` (abs(t) 26.0 in both halves, 63 points over
-4.5). M39 does not leak at first
-order. The sum gadget's output already carries its own fresh bit, which no
-probe holding a share of that output sees in any other member, so the refresh
-only matters for composition at higher order. Both stand in the known-issues
-list of the mutants with these reasons.
+M36 leaks at first order. Lane 1's candidates become lane 0's shifted by two
+bits, so where both lanes pop entries of one keystream step, the probe on
+``partial_s0_q`` holds both lanes' share-0 values under related masks. At
+q = 3,329 the relation passes through more reductions mod q and a random sign
+per lane, and 6,000 traces do not show it. At q = 17 it shows in the bit
+pairs of ``low_s0_q`` and ``twice_s0_q``, which is why the short run has its
+second configuration. The full run's q = 17 configuration, run by hand on
+the mutant, gave abs(t) 26.0 in both halves on the same pair.
+
+M39 opens no first-order leak, so no first-order test can catch it. Without
+the refresh, the shares of g = s_a s_b are s_a0 s_b ^ f and s_a1 s_b ^ f,
+where f is the sum gadget's own fresh bit and no other gadget uses it. A
+probe that holds one share of g therefore sees it uniform and independent of
+its other members, since the carry bits arrive under their own fresh bits or
+in share 0 only. The output of a first-order DOM gadget is already a fresh
+sharing, and the refresh adds nothing at first order. We checked this in
+three ways:
+
+* the exact check of the adder on the mutant, at eta 2 and 3, finds no probe
+  group that depends on the secret (96 and 93 groups of 79 probes);
+* the short run finds no point over 4.5 in both halves (3.10 at most, in
+  the probe bit pairs at q = 3,329);
+* ``make sampler-leak-full`` on the mutant, 20,000 traces in each of its
+  three configurations, finds none either. Its largest abs(t) in both halves
+  is 3.57 (probe bit pairs at q = 3,329), and 5.36 in one set.
+
+We keep the refresh as a margin, because it keeps g masked if the sum
+gadget's fresh bit is ever reused, and at higher order. M39 stays in the
+known-issues list of the mutants with this reason.
 
 Verification
 ------------

@@ -126,7 +126,9 @@ make gls flips   # a multiply on each synthesized netlist from unknown values,
 make sampler-test      # the sampler's unit and top-level tests (part of make test)
 make sampler-formal    # bounded proof of the sampler's output stream
 make sampler-coverage  # line, branch and cover-point coverage of the sampler
-make sampler-leak      # short fixed-versus-random leakage test (CI)
+make sampler-leak      # short fixed-versus-random leakage test and the
+                       # adder's exact probe check (CI)
+make sampler-leak-exact # the exact probe check of the masked adder alone
 make sampler-leak-full # full leakage test (outside CI)
 make sampler-signoff   # the sampler's synthesis, layout, equivalence and
                        # netlist tests (release checks)
@@ -187,7 +189,8 @@ figures in `doc/verification.rst`.
 | target or check | bound | result | make target |
 |---|---|---|---|
 | S1: cycles from one first input beat to the next, back to back, n of 256, 512 and 1,024, eta 2 and 3, q of 17, 3,329 and 2^31 - 1 | n + 32 | n in every case | `make sampler-test` (target_s1) |
-| S2: largest abs(t), fixed versus random, register bits and Hamming distances (a) and glitch-extended probes (b), short run, 6,000 traces | 4.5 | no point over 4.5 in both halves (largest 3.10 in both halves; 5.90 in one set) | `make sampler-leak` |
+| S2: largest abs(t), fixed versus random, register bits and Hamming distances (a) and glitch-extended probes (b), short run, 6,000 traces at eta 3, q = 3,329 and 3,000 at eta 2, q = 17 | 4.5 | no point over 4.5 in both halves (largest 3.10 in both halves; 5.90 in one set) | `make sampler-leak` |
+| S2, masked adder alone: every glitch-extended probe over every sharing and fresh bit of a coefficient, eta 2 and 3 | no probe depends on the secret | none does (98 probe groups at eta 3, 95 at eta 2) | `make sampler-leak-exact` |
 | S2: the same, full run, three configurations of 20,000 traces | 4.5 | no point over 4.5 in both halves (largest 3.57 in both halves; 5.36 in one set), on the converter before its adders moved onto the common prefix adder, with the same registers | `make sampler-leak-full` |
 | S3: synthesis at 400 MHz, slow corner | no failing endpoint | worst +191.2 ps | `make sampler-synth` |
 | S3: layout of the whole block | routed, no DRC, no negative slack | 41,621 nets routed, 0 DRC; setup +615.9 ps (WC), hold +4.9 ps (BC) | `make sampler-pnr` |
@@ -196,7 +199,7 @@ figures in `doc/verification.rst`.
 | each output share alone uniform mod q, chi-square at 0.001 | 39.25 (q = 17), 144.57 (q = 97) | 16.16 and 17.17 (q = 17), 76.18 and 82.25 (q = 97) | `make sampler-test` (share_stats) |
 | line and branch coverage of the sampler | 90% | 99.3% of lines, 98.6% of branches, 19 of 19 cover-point bins | `make sampler-coverage` |
 | output stream proof at n = 16 | bounded | passes to depth 55 (counts) and 54 (data) | `make sampler-formal` |
-| planted faults: ten one-line faults and six deliberate masking bugs | | ten one-line faults: 9 caught, 1 waived as equivalent; masking bugs: 4 caught by the short leakage run (M35 and M38 on this RTL, M37 and M40 on the RTL before the converter's adders moved to the common leaf), 1 (M36) only by the full run, 1 (M39) not caught (see known issues) | `make mutants` |
+| planted faults: ten one-line faults and six deliberate masking bugs | | ten one-line faults: 9 caught, 1 waived as equivalent; masking bugs: 5 caught by `make sampler-leak` on this RTL (M36 by its q = 17 configuration), 1 (M39) not caught, as it opens no first-order leak (see known issues) | `make mutants` |
 
 The sampler's tests reproduce the Python SHAKE256 vectors for every n, eta
 and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
@@ -237,12 +240,11 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
   millions of tests, are above 4.5 (5.90 on a register bit of the mask generator's state, 5.06 on a probe pair); `doc/sampler.rst` gives the
   reasoning. The register file, the mask generator and the uniform source get
   no glitch-extended probe of their own.
-- Masked sampler, deliberate test bugs: two instances on one IV (M36) are
-  caught by the full leakage run's q = 17 configuration (abs(t) 26.0 in both
-  halves, a run made by hand on a copy), not by the short run that the mutant
-  table uses. The refresh removed (M39) is not caught, and by our reading of
-  the RTL it gives no first-order leak; this leaves the plan's review finding
-  M2 on that refresh open.
+- Masked sampler, deliberate test bugs: the refresh removed (M39) is not
+  caught. It opens no first-order leak, which the exact check of the adder
+  shows for every probe, and the full leakage run on the mutant finds none
+  either. The refresh is kept as a margin, and `doc/sampler.rst` gives the
+  reasoning.
 - Masked sampler layout: hold at the fast corner is +4.9 ps with 71 ps of
   clock skew, against the 25 ps hold uncertainty that the engine's units
   justify (`make sampler-pnr`).
