@@ -766,7 +766,9 @@ output ready 80%           Hamming distances       12,544       4.51            
 =========================  ======================  ===========  ==============  ===============
 
 No point of any run crosses 4.5 in both halves, and every output beat of
-every run matched the reference. With stalls the first coefficient leaves 12
+every run matched the reference. A rerun on the final RTL, with the harness
+that makes only the registers public, gave every figure of this table again.
+With stalls the first coefficient leaves 12
 to 27 cycles after the first beat, so that window follows coefficients 0 to
 36 whole. Later coefficients of a polynomial are not followed through their
 whole passage, and no run used n above 256.
