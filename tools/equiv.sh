@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Usage: equiv.sh MODE FOLDER TOP NETLIST STAGES PLATFORM_DIR BUDGET_S FILE_LIST...
-#   MODE unit:  a routed unit, macros kept as boxes, reset applied
-#   MODE whole: a synthesized build, macros compared through their libraries
+#   MODE unit:  a routed unit, reset applied
+#   MODE whole: a synthesized build, hierarchy kept
 set -euo pipefail
 
 mode=$1
@@ -49,21 +49,22 @@ done
 macros=("$lib_dir/fakeregfile_128x64.lib" "$lib_dir/fakeram7_2048x39.lib")
 
 # REFERENCE
-# A routed unit compares the macros at their pins as boxes. A whole build
-# reads their libraries and keeps the hierarchy of the RTL.
+# The macros come from their libraries in both modes, where they have no
+# function and are compared at their pins. They are not given as black boxes,
+# because the checker reads the stages of synthesis without the boxes file,
+# finds the macros defined nowhere and then drops every stage as a hint. A
+# whole build keeps the hierarchy of the RTL.
 ref_options=()
 list_options=()
 for list in "${file_lists[@]}"; do
   list_options+=(-F "$repo/$list")
 done
-if [[ $mode == unit ]]; then
-  ref_options+=(--blackbox fakeregfile_128x64 --blackbox fakeram7_2048x39)
-else
-  for lib in "${macros[@]}"; do
-    ref_options+=(--lib "$lib")
-  done
+for lib in "${macros[@]}"; do
+  ref_options+=(--lib "$lib")
+done
+libraries+=("${macros[@]}")
+if [[ $mode == whole ]]; then
   ref_options+=(--hierarchical)
-  libraries+=("${macros[@]}")
 fi
 gatesyn ref --top "$top" "${ref_options[@]}" --findings "$folder/in/findings.txt" \
   -o "$folder/in/ref.v" "${list_options[@]}" > "$folder/ref.log" 2>&1 \
@@ -121,12 +122,13 @@ status=0
 (cd "$folder" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
 seconds=$(($(date +%s) - start))
 verdict=$(grep -m1 -o '"verdict": *"[A-Z_]*"' "$folder/report.json" 2>/dev/null || echo "no report")
+hint_use=$(grep -m1 -o '"hints": *"[^"]*"' "$folder/report.json" 2>/dev/null || echo "no hints")
 if [[ $status -eq 0 ]]; then
-  echo "PASS equiv $mode $top: netlist equal to the RTL, $verdict, golden_x $golden_x ($seconds s)" \
+  echo "PASS equiv $mode $top: netlist equal to the RTL, $verdict, golden_x $golden_x, $hint_use ($seconds s)" \
     | tee "$folder/result.txt"
 else
   tail -5 "$folder/run.log"
-  echo "FAIL equiv $mode $top: exit $status, $verdict, golden_x $golden_x ($seconds s)" \
+  echo "FAIL equiv $mode $top: exit $status, $verdict, golden_x $golden_x, $hint_use ($seconds s)" \
     | tee "$folder/result.txt"
 fi
 exit $status
