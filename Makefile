@@ -364,7 +364,6 @@ $(PNR_RUNS): pnr-%:
 # LAYOUT EQUIVALENCE
 # The routed netlist of one unit against its RTL (make equiv-unit PNR_BUILD=small PNR_UNIT=ond_twiddle),
 # or of every unit (make equiv-pnr)
-EQUIV_BUDGET_S ?= 1800
 EQUIV_RUNS := $(foreach build,$(BUILDS),$(addprefix equiv-$(build)-,$(PNR_UNITS_$(build))))
 
 .PHONY: equiv-unit equiv-pnr $(EQUIV_RUNS)
