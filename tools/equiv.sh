@@ -121,7 +121,7 @@ start=$(date +%s)
 status=0
 (cd "$folder" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
 seconds=$(($(date +%s) - start))
-verdict=$(grep -m1 -o '"verdict": *"[A-Z_]*"' "$folder/report.json" 2>/dev/null || echo "no report")
+verdict=$(grep -m1 -o '"verdict": *"[A-Z_-]*"' "$folder/report.json" 2>/dev/null || echo "no report")
 hint_use=$(grep -m1 -o '"hints": *"[^"]*"' "$folder/report.json" 2>/dev/null || echo "no hints")
 if [[ $status -eq 0 ]]; then
   echo "PASS equiv $mode $top: netlist equal to the RTL, $verdict, golden_x $golden_x, $hint_use ($seconds s)" \
