@@ -172,7 +172,7 @@ random register and RAM state before reset (`make test`).
 | planted faults (engine rows) | 30 rows: 28 caught, 2 waived as equivalent | `make mutants` |
 | synthesis at 400 MHz, slow corner | small: no failing endpoint, worst +150.1 ps; large: fails the report by 27.8 ps at the checker's Horner lane accumulator (see known issues) | `make synth` |
 | layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners (16 of 16) | `make pnr-all` |
-| each routed unit equal to its RTL | 14 of 16 proved with every unknown of the reference matched; the two DMA units had not finished (see known issues) | `make equiv-pnr` |
+| each routed unit equal to its RTL | 16 of 16 proved with every unknown of the reference matched; the six units with macros (the DMA units small in 82 s, large in 114 s) and the small parameter generator proved on this round's layouts, the other nine on earlier runs (see known issues) | `make equiv-pnr` (one unit: `make equiv-unit`) |
 | each synthesized build equal to its RTL | proved for both, every unknown of the reference matched | `make equiv` |
 | multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass in both builds, control outputs known at the reset release | `make gls flips` |
 
@@ -213,10 +213,15 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
   or more (`make synth-small`, +150.1 ps). The layout of every unit, the
   large lane group included, meets the clock at both corners, and no timing
   exception was added. `doc/synthesis.rst` has the figures and the fix we see.
-- Release 1.0 is not tagged, because of the timing miss above and because
-  the equivalence proofs of the two routed DMA units had not finished: with
-  every unknown matched they were still searching after 32 minutes of a
-  90-minute budget when the release was checked (`make equiv-pnr`).
+- Release 1.0 is not tagged, because of the timing miss above. The
+  equivalence proofs of the two routed DMA units, which had not finished
+  when the release was checked, now pass with every unknown matched (`make
+  equiv-pnr`). The checker had dropped the stages of synthesis as hints,
+  because the macros were given to it as black boxes, and it now reads them
+  from their Liberty views. The scratchpads, the twiddle stores and the
+  small parameter generator were proved again this way. The other nine
+  units, which hold no macro, were proved before the change and not again
+  since.
 - A job whose hand-over held a flipped descriptor word fails with FAULT and,
   on a ring with RETRY, its retry fails the same way, because the descriptor
   words are held once. The job is never run from the flipped word.
