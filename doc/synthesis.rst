@@ -303,39 +303,36 @@ equiv-unit`` with the same settings), on the RTL as it stands. Every row has
 every net routed and no router DRC violation. Slacks are in ps (WC the slow
 corner, BC the fast one), and area includes the macros.
 
-=====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
 build  unit                cells    macros  area µm²   setup WC  setup BC  hold WC  hold BC  equivalence
-=====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
-small  ``ond_host``         18,729       0    2,626.3    +420.6   +1238.5    +55.3    +12.1  proved
-small  ``ond_dma``          41,283       6    7,069.4    +324.0   +1101.0    +42.3     +6.2  proved
-small  ``ond_seq``          30,987       0    4,198.3    +660.7   +1091.1    +35.9     +3.4  proved
-small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44.2     +6.7  proved
-small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42.9     +6.5  proved
-small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved
-small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved
-small  ``ond_checker``      45,939       0    6,555.6    +535.7   +1023.8    +39.9     +4.7  proved
-large  ``ond_host``         18,990       0    2,653.1    +420.8   +1233.2    +56.7    +12.8  proved
-large  ``ond_dma``          89,570       9   13,807.4    +316.1    +999.3    +58.0     +9.2  proved
-large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved
-large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42.1     +6.0  proved
-large  ``ond_scratchpad``   74,888      64   26,568.1    +474.9   +1250.4    +42.0     +6.0  proved
-large  ``ond_twiddle``      11,363       4   14,987.9    +664.4   +1262.4    +41.5     +5.4  proved
-large  ``ond_bfly_lane``    17,687       0    2,346.6    +488.7   +1238.8    +39.6     +4.4  proved
-large  ``ond_chk_group``    59,129       0    8,331.3    +559.4   +1034.1    +35.0     +3.4  proved
-=====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
+small  ``ond_host``         18,729       0    2,626.3    +420.6   +1238.5    +55.3    +12.1  proved  36 s
+small  ``ond_dma``          41,283       6    7,069.4    +324.0   +1101.0    +42.3     +6.2  proved  67 s
+small  ``ond_seq``          30,987       0    4,198.3    +660.7   +1091.1    +35.9     +3.4  proved  46 s
+small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44.2     +6.7  proved  18 s
+small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42.9     +6.5  proved  20 s
+small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved   9 s
+small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved  45 s
+small  ``ond_checker``      45,939       0    6,555.6    +535.7   +1023.8    +39.9     +4.7  proved  85 s
+large  ``ond_host``         18,990       0    2,653.1    +420.8   +1233.2    +56.7    +12.8  proved  56 s
+large  ``ond_dma``          89,570       9   13,807.4    +316.1    +999.3    +58.0     +9.2  proved 149 s
+large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved  77 s
+large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42.1     +6.0  proved  38 s
+large  ``ond_scratchpad``   74,888      64   26,568.1    +474.9   +1250.4    +42.0     +6.0  proved  81 s
+large  ``ond_twiddle``      11,363       4   14,987.9    +664.4   +1262.4    +41.5     +5.4  proved   9 s
+large  ``ond_bfly_lane``    17,687       0    2,346.6    +488.7   +1238.8    +39.6     +4.4  proved  53 s
+large  ``ond_chk_group``    59,129       0    8,331.3    +559.4   +1034.1    +35.0     +3.4  proved  53 s
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
 
-The units were laid out in two groups, because the ring manager, the sequencer
-and the RAM wrapper of the twiddle store changed last. Five other units (the
-large parameter generator, the butterfly array and lane, the checker and the
-lane group) were laid out on RTL that differs from the final RTL only in
-those files. The DMA units, the scratchpads and the small parameter generator
-were laid out again on the final RTL and gave the same figures as before.
-Every routed unit is proved equal to the final RTL. Each proof runs with
-``rst_ni`` low in the first cycle, and every unknown of the reference is
-matched, none taken as don't care. The references of the ring manager,
-sequencer, parameter generator, checker and DMA hold unknowns (the
-unreachable default of a select), and their netlists agree whatever value
-those take.
+Every unit was laid out again on the final RTL for the last equivalence
+round, and each gave the same figures as the earlier layouts, five of which
+had been made on RTL before the last changes to the ring manager, sequencer
+and twiddle store. The times in the last column are of one ``make -j2
+equiv-pnr`` on a shared machine. Each proof runs with ``rst_ni`` low in the
+first cycle, and every unknown of the reference is matched, none taken as
+don't care. The references of the ring manager, sequencer, parameter
+generator, checker and DMA hold unknowns (the unreachable default of a
+select), and their netlists agree whatever value those take.
 
 Each proof takes the inner stages of the unit's own synthesis run, the one
 that produced the layout's netlist, as hints. The checker reads these stages
@@ -343,27 +340,10 @@ with its libraries alone, so the macros must be among them. They are given to
 the reference and to the check as Liberty views, which have no function, and
 are compared at their pins as in the proof of a whole build. When the macros
 were given as black boxes instead, the checker dropped every stage because it
-found the macro defined nowhere, and the DMA proofs ran without hints. They
-were then still searching after 32 minutes of a 90-minute budget, and a run
-that took the reference's unknowns as don't care was stopped unfinished after
-45 minutes. With the stages
-every unit that holds a macro is proved in under two minutes (``make
-equiv-unit`` on a fresh ``make pnr`` of each):
-
-=====  ==================  ======  =====
-build  unit                macros  time
-=====  ==================  ======  =====
-small  ``ond_dma``              6   82 s
-small  ``ond_scratchpad``      24   12 s
-small  ``ond_twiddle``          2    9 s
-large  ``ond_dma``              9  114 s
-large  ``ond_scratchpad``      64   81 s
-large  ``ond_twiddle``          4   15 s
-=====  ==================  ======  =====
-
-The other ten units hold no macro, so the change leaves their references as
-they were. Of these only the small parameter generator was proved again (11 s),
-and the other nine proofs were not repeated.
+found the macro defined nowhere, and the units with macros ran without hints.
+The two DMA proofs were then still searching after 32 minutes of a 90-minute
+budget, and a run that took the reference's unknowns as don't care was
+stopped unfinished after 45 minutes.
 
 The large DMA needed three attempts. At 25% utilization and 0.50 placement
 density it missed hold at BC by 2.8 ps, at 20% and 0.45 by 1.3 ps, and it passes

@@ -172,7 +172,7 @@ random register and RAM state before reset (`make test`).
 | planted faults (engine rows) | 30 rows: 28 caught, 2 waived as equivalent | `make mutants` |
 | synthesis at 400 MHz, slow corner | small: no failing endpoint, worst +150.1 ps; large: fails the report by 27.8 ps at the checker's Horner lane accumulator (see known issues) | `make synth` |
 | layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners (16 of 16) | `make pnr-all` |
-| each routed unit equal to its RTL | 16 of 16 proved with every unknown of the reference matched; the six units with macros (the DMA units small in 82 s, large in 114 s) and the small parameter generator proved on this round's layouts, the other nine on earlier runs (see known issues) | `make equiv-pnr` (one unit: `make equiv-unit`) |
+| each routed unit equal to its RTL | 16 of 16 proved with every unknown of the reference matched, each in under three minutes (small DMA 67 s, large DMA 149 s) | `make equiv-pnr` |
 | each synthesized build equal to its RTL | proved for both, every unknown of the reference matched | `make equiv` |
 | multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass in both builds, control outputs known at the reset release | `make gls flips` |
 
@@ -218,10 +218,7 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
   when the release was checked, now pass with every unknown matched (`make
   equiv-pnr`). The checker had dropped the stages of synthesis as hints,
   because the macros were given to it as black boxes, and it now reads them
-  from their Liberty views. The scratchpads, the twiddle stores and the
-  small parameter generator were proved again this way. The other nine
-  units, which hold no macro, were proved before the change and not again
-  since.
+  from their Liberty views.
 - A job whose hand-over held a flipped descriptor word fails with FAULT and,
   on a ring with RETRY, its retry fails the same way, because the descriptor
   words are held once. The job is never run from the flipped word.
