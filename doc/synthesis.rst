@@ -317,40 +317,47 @@ give for each row. Every row has
 every net routed and no router DRC violation. Slacks are in ps (WC the slow
 corner, BC the fast one), and area includes the macros.
 
-=====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
 build  unit                cells    macros  area µm²   setup WC  setup BC  hold WC  hold BC  equivalence
-=====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
-small  ``ond_host``         23,497       0    3,272.7    +364.8   +1210.4    +53.4    +10.4  proved
-small  ``ond_dma``          41,283       6    7,069.4    +324.0   +1101.0    +42.3     +6.2  unfinished
-small  ``ond_seq``          30,987       0    4,198.3    +660.7   +1091.1    +35.9     +3.4  proved
-small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44.2     +6.7  proved
-small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42.9     +6.5  proved
-small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved
-small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved
-small  ``ond_checker``      45,939       0    6,555.6    +535.7   +1023.8    +39.9     +4.7  proved
-large  ``ond_host``         23,632       0    3,288.6    +460.2   +1236.0    +54.3    +11.6  proved
-large  ``ond_dma``          89,570       9   13,807.4    +316.1    +999.3    +58.0     +9.2  unfinished
-large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved
-large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42.1     +6.0  proved
-large  ``ond_scratchpad``   74,888      64   26,568.1    +474.9   +1250.4    +42.0     +6.0  proved
-large  ``ond_twiddle``      11,363       4   14,987.9    +664.4   +1262.4    +41.5     +5.4  proved
-large  ``ond_bfly_lane``    17,687       0    2,346.6    +488.7   +1238.8    +39.6     +4.4  proved
-large  ``ond_chk_group``    59,129       0    8,331.3    +559.4   +1034.1    +35.0     +3.4  proved
-=====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
+small  ``ond_host``         23,497       0    3,272.7    +364.8   +1210.4    +53.4    +10.4  proved  72 s
+small  ``ond_dma``          41,283       6    7,069.4    +324.0   +1101.0    +42.3     +6.2  proved  67 s
+small  ``ond_seq``          30,987       0    4,198.3    +660.7   +1091.1    +35.9     +3.4  proved  46 s
+small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44.2     +6.7  proved  18 s
+small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42.9     +6.5  proved  20 s
+small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved   9 s
+small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved  45 s
+small  ``ond_checker``      45,939       0    6,555.6    +535.7   +1023.8    +39.9     +4.7  proved  85 s
+large  ``ond_host``         23,632       0    3,288.6    +460.2   +1236.0    +54.3    +11.6  proved  90 s
+large  ``ond_dma``          89,570       9   13,807.4    +316.1    +999.3    +58.0     +9.2  proved 149 s
+large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved  77 s
+large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42.1     +6.0  proved  38 s
+large  ``ond_scratchpad``   74,888      64   26,568.1    +474.9   +1250.4    +42.0     +6.0  proved  81 s
+large  ``ond_twiddle``      11,363       4   14,987.9    +664.4   +1262.4    +41.5     +5.4  proved   9 s
+large  ``ond_bfly_lane``    17,687       0    2,346.6    +488.7   +1238.8    +39.6     +4.4  proved  53 s
+large  ``ond_chk_group``    59,129       0    8,331.3    +559.4   +1034.1    +35.0     +3.4  proved  53 s
+=====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
 
-The units were laid out in two groups, because the ring manager, the sequencer
-and the RAM wrapper of the twiddle store changed last. The other ten units were
-laid out on RTL that differs from the final RTL only in those files, and every
-routed unit but the two DMA units is proved equal to the final RTL. Each proof
-runs with ``rst_ni`` low in the first cycle, and every unknown of the reference is matched, none
-taken as don't care. The references of the ring manager, sequencer, parameter
-generator and checker hold unknowns (the unreachable default of a select), and
-their netlists agree whatever value those take. The two DMA proofs had not
-finished: they were still searching after 32 minutes of a 90-minute budget,
-because the check could not use the inner stages of synthesis as hints (their
-netlists name the staging macro, which the hint reader does not know). A run
-of both that took the reference's unknowns as don't care had been stopped
-unfinished after 45 minutes as well.
+Every unit was laid out again on the final RTL for the last equivalence
+round, and each gave the same figures as the earlier layouts, five of which
+had been made on RTL before the last changes to the ring manager, sequencer
+and twiddle store. The times in the last column are of one ``make -j2
+equiv-pnr`` on a shared machine. Each proof runs with ``rst_ni`` low in the
+first cycle, and every unknown of the reference is matched, none taken as
+don't care. The references of the ring manager, sequencer, parameter
+generator, checker and DMA hold unknowns (the unreachable default of a
+select), and their netlists agree whatever value those take.
+
+Each proof takes the inner stages of the unit's own synthesis run, the one
+that produced the layout's netlist, as hints. The checker reads these stages
+with its libraries alone, so the macros must be among them. They are given to
+the reference and to the check as Liberty views, which have no function, and
+are compared at their pins as in the proof of a whole build. When the macros
+were given as black boxes instead, the checker dropped every stage because it
+found the macro defined nowhere, and the units with macros ran without hints.
+The two DMA proofs were then still searching after 32 minutes of a 90-minute
+budget, and a run that took the reference's unknowns as don't care was
+stopped unfinished after 45 minutes.
 
 The two ``ond_host`` rows were laid out and proved again after the ring manager
 took the check and repair of the held descriptor before a retry (``make pnr``

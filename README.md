@@ -177,7 +177,7 @@ random register and RAM state before reset (`make test`).
 | planted faults (engine rows) | 30 rows: 28 caught, 2 waived as equivalent | `make mutants` |
 | synthesis at 400 MHz, slow corner | small: no failing endpoint, worst +150.1 ps; large: fails the report by 27.8 ps at the checker's Horner lane accumulator (see known issues) | `make synth` |
 | layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners (16 of 16) | `make pnr-all` |
-| each routed unit equal to its RTL | 14 of 16 proved with every unknown of the reference matched; the two DMA units had not finished (see known issues) | `make equiv-pnr` |
+| each routed unit equal to its RTL | 16 of 16 proved with every unknown of the reference matched, each in under three minutes (small DMA 67 s, large DMA 149 s) | `make equiv-pnr` |
 | each synthesized build equal to its RTL | proved for both, every unknown of the reference matched | `make equiv` |
 | multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass in both builds, control outputs known at the reset release | `make gls flips` |
 
@@ -224,10 +224,12 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
   A later run on the RTL with the retry word check met the clock in both
   builds (large +140.5 ps, small +124.5 ps, `make synth`), with the loop
   unchanged, so we keep this entry.
-- Release 1.0 is not tagged, because of the timing miss above and because
-  the equivalence proofs of the two routed DMA units had not finished: with
-  every unknown matched they were still searching after 32 minutes of a
-  90-minute budget when the release was checked (`make equiv-pnr`).
+- Release 1.0 is not tagged, because of the timing miss above. The
+  equivalence proofs of the two routed DMA units, which had not finished
+  when the release was checked, now pass with every unknown matched (`make
+  equiv-pnr`). The checker had dropped the stages of synthesis as hints,
+  because the macros were given to it as black boxes, and it now reads them
+  from their Liberty views.
 - The DMA's write side keeps one open record, so the ring manager issues
   completion records one at a time.
 - Word parity cannot see two flipped bits of one descriptor word in the
