@@ -164,7 +164,7 @@ COVERAGE_TESTS ?= param_and_multiply roundtrip target_multiply target_busy descr
                   fault_r7_store fault_r10_twiddle_ecc fault_twiddle_mid_layer fault_campaign \
                   staging_fill store_then_overwrite load_store_overlap commit_wready_stall \
                   commit_slverr_other_ring watchdog_register fault_valid_held fault_fetch_stuck \
-                  fault_handover fault_record_aw
+                  fault_handover fault_record_aw fault_handover_retry
 
 # fault_r1_resident and fault_r2_select are left out, because Verilator drives
 # a net again at once and so never sees their flips on nets.
@@ -296,10 +296,10 @@ PNR_REGFILE_LEF := $(PNR_ROOT)/lef/fakeregfile_128x64.lef
 
 $(PNR_REGFILE_LEF): $(ASAP7_PLATFORM)/lef/fakeregfile_128x64.lef
 	@mkdir -p $(dir $@)
-	sed 's/RECT 0.1 0 8.260 33.600/RECT 0 0 8.360 33.600/' $< > $@.tmp
-	test $$(grep -c 'RECT 0 0 8.360 33.600' $@.tmp) -eq 4 \
+	sed 's/RECT 0.1 0 8.260 33.600/RECT 0 0 8.360 33.600/' $< > $@.$$$$.tmp
+	test $$(grep -c 'RECT 0 0 8.360 33.600' $@.$$$$.tmp) -eq 4 \
 	  || { echo "register file obstruction not found in $<"; exit 1; }
-	mv $@.tmp $@
+	mv $@.$$$$.tmp $@
 
 pnr: $(PNR_REGFILE_LEF)
 	@rm -rf $(PNR_DIR)
@@ -325,7 +325,8 @@ pnr: $(PNR_REGFILE_LEF)
 pnr-all: $(PNR_RUNS)
 	@cat $(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS_$(build)),$(PNR_ROOT)/$(build)/$(unit)/summary.txt))
 
-$(PNR_RUNS): pnr-%:
+# The macro copy is made here once, before the flows that share it start
+$(PNR_RUNS): pnr-%: $(PNR_REGFILE_LEF)
 	$(MAKE) pnr PNR_BUILD=$(firstword $(subst -, ,$*)) PNR_UNIT=$(patsubst $(firstword $(subst -, ,$*))-%,%,$*)
 
 # LAYOUT EQUIVALENCE
@@ -381,12 +382,12 @@ $(SYNTH_DIR)/%/ond_top.v $(SYNTH_DIR)/%/registers.tsv $(SYNTH_DIR)/%/stages/hint
 	  $(SYNTH_DIR)/$* $(ASAP7_PLATFORM) $(SYNTH_UNITS) > $(SYNTH_DIR)/$*/synth.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
 
-# Equivalence of each build, whole
+# Equivalence of each build, whole, with every unknown of the reference matched
 equiv: $(addprefix equiv-,$(BUILDS))
 
 $(addprefix equiv-,$(BUILDS)): equiv-%: $(SYNTH_DIR)/%/stages/hints.lec
 	@mkdir -p $(NETLIST_DIR)/$*
-	$(EQUIV_SCRIPT) whole $(NETLIST_DIR)/$*/equiv ond_top $(SYNTH_DIR)/$*/ond_top.v \
+	EQUIV_MATCH_X=1 $(EQUIV_SCRIPT) whole $(NETLIST_DIR)/$*/equiv ond_top $(SYNTH_DIR)/$*/ond_top.v \
 	  $(SYNTH_DIR)/$*/stages $(ASAP7_PLATFORM) $(EQUIV_BUDGET_S) rtl/ond_$*.f
 
 # The testbench reaches ports of the units by their bus names
