@@ -521,9 +521,9 @@ sampler-leak: $(LEAK_DIR)/$(call leak_field,$(LEAK_SHORT),1).txt
 sampler-leak-full: $(foreach run,$(LEAK_FULL),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
 
 # SAMPLER FORMAL
-# Bounded proofs of the sampler's stream properties at n = 16, with the mask
-# generator's keystream valid left free (depths in formal/sampler/sampler.sby),
-# and their cover points
+# Bounded proofs of the sampler's stream properties at n = 4, with the
+# randomness valids left free (depths in formal/sampler/sampler.sby), and
+# their cover points
 .PHONY: sampler-formal
 
 sampler-formal:

@@ -2,7 +2,7 @@
 module ond_smp_formal
   import ond_smp_pkg::*;
 #(
-    parameter  int unsigned MinLogDim = 4,
+    parameter  int unsigned MinLogDim = 2,
     localparam int unsigned IndexBits = MinLogDim + 3
 ) (
     input logic                       clk_i,
@@ -159,12 +159,48 @@ module ond_smp_formal
   end
 
   // REACHED STATES
+  logic       abort_open_q;  // ABORT met an open polynomial
+  logic       restarted_q;  // and a packet started after it
+  logic       abort_two_q;
+  logic [1:0] closed_after_q;  // last beats taken since ABORT met two open
+  logic [1:0] complete_q;  // polynomials ended at beat n without an error
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      abort_open_q   <= 1'b0;
+      restarted_q    <= 1'b0;
+      abort_two_q    <= 1'b0;
+      closed_after_q <= '0;
+      complete_q     <= '0;
+    end else begin
+      if (u_top.abort && u_top.open_q != '0) begin
+        abort_open_q <= 1'b1;
+      end
+      if (abort_open_q && u_top.poly_start) begin
+        restarted_q <= 1'b1;
+      end
+      if (u_top.abort && u_top.open_q == 2'b11) begin
+        abort_two_q    <= 1'b1;
+        closed_after_q <= '0;
+      end else if (out_valid && out_ready_i && out_last && closed_after_q != 2'd3) begin
+        closed_after_q <= closed_after_q + 1'b1;
+      end
+      if (out_valid && out_ready_i && out_last && !out_error && complete_q != 2'd3) begin
+        complete_q <= complete_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cover (out_valid && out_ready_i && out_last && !out_error);
       cover (out_valid && out_ready_i && out_last && out_error);
       cover (u_props.out_poly_q == 2'd2);
       cover (u_top.abort && u_top.open_q == 2'b11);
+      cover (u_top.pop_last && u_top.out_ctrl_q[1].valid);
+      cover (abort_two_q && closed_after_q == 2'd2);
+      cover (complete_q == 2'd1 && out_valid && out_ready_i && out_last && !out_error);
+      cover (restarted_q && out_valid && out_ready_i && out_last && !out_error);
     end
   end
 

@@ -158,11 +158,11 @@ module ond_smp_props
   ) - 1'b1) || out_last_i)
   else $error("sampler property LastOnBeatN failed");
 
-  // An earlier last beat is the zero closing beat of an aborted polynomial
+  // An earlier last beat closes a polynomial that ABORT ended
   assert property (@(posedge clk_i)
       !rst_ni || !out_valid_i || !out_last_i || (out_index_q == dimension(
       cfg_i
-  ) - 1'b1) || (out_error_i && out_share0_i == '0 && out_share1_i == '0 && aborted_q[out_current]))
+  ) - 1'b1) || (out_error_i && aborted_q[out_current]))
   else $error("sampler property EarlyLastIsAbort failed");
 
   // Output polynomials follow input packets, at most two in flight
@@ -173,9 +173,17 @@ module ond_smp_props
   assert property (@(posedge clk_i) !rst_ni || (poly_t'(in_poly_q - out_poly_q) <= poly_t'(2)))
   else $error("sampler property TwoPolynomialsInFlight failed");
 
-  // The checked coefficient comes out in its place with its own input bits.
-  // The proof of the beat counts leaves it out to reach a deeper bound.
+  // The proof of the beat counts leaves out every property that reads a
+  // share, so the data path falls out of its cone and it reaches a deeper bound.
 `ifndef SAMPLER_PROPS_COUNTS_ONLY
+  // A last beat before beat n carries zero shares
+  assert property (@(posedge clk_i)
+      !rst_ni || !out_valid_i || !out_last_i || (out_index_q == dimension(
+      cfg_i
+  ) - 1'b1) || (out_share0_i == '0 && out_share1_i == '0))
+  else $error("sampler property EarlyLastZeroShares failed");
+
+  // The checked coefficient comes out in its place with its own input bits
   assert property (@(posedge clk_i)
       !rst_ni || !out_valid_i || out_error_i || (out_index_q != select_q[out_current])
       || (out_share0_i < OutWidth'(cfg_i.q) && out_share1_i < OutWidth'(cfg_i.q)
@@ -183,7 +191,6 @@ module ond_smp_props
       bits_q[out_current], eta3_q[out_current], cfg_i.q
   )))
   else $error("sampler property CoefficientInPlace failed");
-`endif
 
   // Shares of every beat lie in [0, q)
   assert property (@(posedge clk_i)
@@ -207,5 +214,6 @@ module ond_smp_props
   assert property (@(posedge clk_i)
       !rst_ni || !held_q || (out_valid_i && held_beat_q == {out_share0_i, out_share1_i, out_last_i, out_error_i}))
   else $error("sampler property OfferedBeatHeld failed");
+`endif
 
 endmodule

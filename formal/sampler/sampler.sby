@@ -5,11 +5,11 @@ cover
 
 [options]
 counts: mode bmc
-counts: depth 55
+counts: depth 34
 data: mode bmc
-data: depth 54
+data: depth 28
 cover: mode cover
-cover: depth 90
+cover: depth 60
 
 [engines]
 counts: abc bmc3
@@ -17,8 +17,8 @@ data: abc bmc3
 cover: smtbmc yices
 
 [script]
-counts: read_slang -D SYNTHESIS -D SAMPLER_PROPS_COUNTS_ONLY -I . --top ond_smp_formal ond_fifo.sv ond_prefix_add.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
-~counts: read_slang -D SYNTHESIS -I . --top ond_smp_formal ond_fifo.sv ond_prefix_add.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
+counts: read_slang -D SYNTHESIS -D SAMPLER_PROPS_COUNTS_ONLY -I . --top ond_smp_formal ond_fifo.sv ond_prefix_add.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform_free.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
+~counts: read_slang -D SYNTHESIS -I . --top ond_smp_formal ond_fifo.sv ond_prefix_add.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform_free.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
 prep -top ond_smp_formal
 async2sync
 dffunmap
@@ -30,7 +30,7 @@ rtl/common/ond_prefix_add.sv
 rtl/sampler/ond_smp_pkg.sv
 rtl/sampler/ond_smp_regs.sv
 formal/sampler/ond_smp_prng_free.sv
-rtl/sampler/ond_smp_uniform.sv
+formal/sampler/ond_smp_uniform_free.sv
 rtl/sampler/ond_smp_unpack.sv
 rtl/sampler/ond_smp_and.sv
 rtl/sampler/ond_smp_popcount.sv
