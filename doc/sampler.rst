@@ -641,14 +641,25 @@ Formal
 
 A bounded proof (``make sampler-formal``, SymbiYosys) checks that the output
 stream follows the input packets. The harness ``formal/sampler`` instantiates
-``ond_smp_top`` with ``MinLogDim`` 4, so n is 16 and a polynomial takes one
-beat at eta 2 and two at eta 3. The mask generator is replaced by a stand-in
-whose keystream valid is free in every cycle and whose keystream bits are
-zero, so randomness can run dry at any time but every mask is zero. With free
-keystream bits the solver did not get past the first output beat (step 52) in
-ten minutes, because it must then prove the modular sums for every mask. The
-masking itself is checked by the leakage test. The registers, the uniform
-source with its FIFOs, the datapath and the top are the RTL.
+``ond_smp_top`` with ``MinLogDim`` 2, so n is 4 and a polynomial takes one
+beat at both eta. The unpacker uses 16 or 24 bits of that beat and drops the
+rest. The registers, the unpacker, the masked adder, the converter and the top
+are the RTL. Both randomness units are replaced by stand-ins:
+
+* The mask generator's keystream valid is free in every cycle and its
+  keystream bits are zero.
+* The uniform source's lane valids, fresh-bit valid and filled flag are free
+  in every cycle, and its values and fresh bits are zero, which is what the
+  real source makes of a zero keystream.
+
+The free valids cover every timing that the real units can show, including
+randomness that runs dry at any point and READY that rises two cycles after
+a start. With zero values every mask is zero, so the shares carry the plain
+values and the data checks stay within reach of the solver. The masking itself
+is checked by the leakage test, and the uniform source's FIFOs and rejection
+by the simulation tests. Because the uniform source's FIFOs no longer fill
+before the first packet, the first polynomial reaches its beat n at step 27.
+With the real source the first output beat alone came at step 52.
 
 The environment is free, with these limits:
 
@@ -663,8 +674,9 @@ property                         statement
 ===============================  ==============================================================
 AtMostNBeats                     no polynomial has more than n output beats
 LastOnBeatN                      beat n carries ``out_last_o``
-EarlyLastIsAbort                 a last beat before beat n has ``out_error_o`` and zero shares,
-                                 and ABORT was written while its polynomial was open
+EarlyLastIsAbort                 a last beat before beat n has ``out_error_o``, and ABORT was
+                                 written while its polynomial was open
+EarlyLastZeroShares              a last beat before beat n has zero shares
 OutputOfStartedPolynomial        every output beat belongs to a polynomial whose first input
                                  beat was taken, and at most two are in flight
 TwoPolynomialsInFlight           at most two polynomials are open at any time
@@ -679,29 +691,61 @@ Because i is free, CoefficientInPlace covers every coefficient of every
 polynomial, so an input beat lost, used twice or taken for the wrong
 polynomial makes it fail.
 
-``make sampler-formal`` has three tasks. The task ``counts`` proves every
-property but CoefficientInPlace to a depth of 55 cycles, the task ``data``
-proves them all to a depth of 54, and the task ``cover`` shows when the
-interesting states are first reached:
+``make sampler-formal`` runs three tasks. The task ``counts`` checks the five
+properties that read no share, so the data path falls out of its cone and it
+reaches a deeper bound. The task ``data`` checks all nine properties, and the
+task ``cover`` shows when the states that matter are first reached.
 
-===============================================  =====
-state                                            cycle
-===============================================  =====
-closing beat of an aborted polynomial taken      43
-ABORT with two polynomials open                  57
-two polynomials ended at the output              61
-beat n of a polynomial taken without an error    67
-===============================================  =====
+========  =====================================  ===================================  ========
+task      properties                             result                               CPU time
+========  =====================================  ===================================  ========
+counts    the five that read no share            no failure to a depth of 34 cycles   73 s
+data      all nine                               no failure to a depth of 28 cycles   331 s
+cover     the eight states below                 all reached within 60 cycles         31 s
+========  =====================================  ===================================  ========
 
-All three tasks pass, in about four minutes each. Deeper runs were stopped
-because each further step took several minutes. The bounds therefore cover
-ABORT, the closing beats and the first coefficients of a polynomial, but not
-a polynomial that runs to its beat n, nor two polynomials in flight. Those cases are covered in simulation only, by
-the same properties bound into the top-level testbench through
-``formal/sampler/sampler_props.f``. There the checked index moves on by five
-with every polynomial. The same file list is part of the top-level
-testbench, so every test of ``make sampler-test`` also runs these properties
-as concurrent assertions.
+The CPU times are those that SymbiYosys reports, measured on a shared and
+loaded machine. Each further cycle of depth roughly doubles the time of the
+bounded tasks.
+
+===============================================  ====
+state                                            step
+===============================================  ====
+closing beat of an aborted polynomial taken      15
+ABORT with two polynomials open                  17
+a last beat taken with a beat behind it          20
+two polynomials ended at the output              21
+both closing beats taken after such an ABORT     21
+beat n of a polynomial taken without an error    27
+beat n of a second such polynomial taken         31
+beat n of a polynomial started after an ABORT    39
+that found a polynomial open
+===============================================  ====
+
+Both bounds therefore cover a whole polynomial to its beat n, two polynomials
+in flight, and ABORT with both open up to both closing beats. The count and
+order properties also cover a second polynomial to its beat n, but neither
+bound reaches a polynomial started after such an ABORT.
+
+We also ran the ``counts`` properties in prove mode with the PDR engine of
+ABC. One run proved them for traces of any length in 77 s. A second run of
+the same model had not finished after 11 minutes, and a run without the
+engine's anytime schedule, whose time-outs follow the wall clock, had not
+finished after 4 minutes. A run time that varies this much does not suit
+continuous integration, so the bounded check stands.
+
+The proof leaves these cases to simulation: packets of more than one beat
+(n of 16 and up at eta 3, 32 and up at eta 2), SHORT and LONG packets, LOG2N
+above 8, other values of q, nonzero masks and the uniform source's own logic.
+The properties are also bound into the top-level testbench through
+``formal/sampler/sampler_props.f``, where the checked index moves on by five
+with every polynomial. The same file list is part of the top-level testbench,
+so every test of ``make sampler-test`` also runs these properties as
+concurrent assertions.
+
+Every property is a safety property. A polynomial that never ends, for
+example because its closing beat is lost, leaves the block busy and breaks
+none of them. Such a hang is caught only by the testbench's watchdog.
 
 Results of ``make sampler-leak`` (eta 3, q = 3,329, n = 256, window of 40
 cycles, output always ready):
