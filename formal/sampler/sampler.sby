@@ -17,15 +17,14 @@ data: abc bmc3
 cover: smtbmc yices
 
 [script]
-counts: read_slang -D SYNTHESIS -D SAMPLER_PROPS_COUNTS_ONLY -I . --top ond_smp_formal ond_fifo.sv ond_prefix_add.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform_free.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
-~counts: read_slang -D SYNTHESIS -I . --top ond_smp_formal ond_fifo.sv ond_prefix_add.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform_free.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
+counts: read_slang -D SYNTHESIS -D SAMPLER_PROPS_COUNTS_ONLY -I . --top ond_smp_formal ond_prefix_add.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform_free.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
+~counts: read_slang -D SYNTHESIS -I . --top ond_smp_formal ond_prefix_add.sv ond_smp_pkg.sv ond_smp_regs.sv ond_smp_prng_free.sv ond_smp_uniform_free.sv ond_smp_unpack.sv ond_smp_and.sv ond_smp_popcount.sv ond_smp_b2a.sv ond_smp_top.sv ond_smp_props.sv ond_smp_formal.sv
 prep -top ond_smp_formal
 async2sync
 dffunmap
 
 [files]
 rtl/common/ond_assert.svh
-rtl/common/ond_fifo.sv
 rtl/common/ond_prefix_add.sv
 rtl/sampler/ond_smp_pkg.sv
 rtl/sampler/ond_smp_regs.sv
