@@ -531,6 +531,13 @@ sampler-formal:
 	sby -f -d $(BUILD_DIR)/formal/sampler_data formal/sampler/sampler.sby data
 	sby -f -d $(BUILD_DIR)/formal/sampler_cover formal/sampler/sampler.sby cover
 
+# The count and order properties for traces of any length, outside CI because
+# the engine's run time varies from about one minute to a quarter of an hour
+.PHONY: sampler-formal-unbounded
+
+sampler-formal-unbounded:
+	sby -f -d $(BUILD_DIR)/formal/sampler_unbounded formal/sampler/sampler.sby unbounded
+
 clean:
 	rm -rf $(BUILD_DIR)
 
