@@ -532,7 +532,7 @@ sampler-formal:
 	sby -f -d $(BUILD_DIR)/formal/sampler_cover formal/sampler/sampler.sby cover
 
 # The count and order properties for traces of any length, outside CI because
-# the engine's run time varies from about one minute to a quarter of an hour
+# the engine's run time varies widely from run to run on the same model
 .PHONY: sampler-formal-unbounded
 
 sampler-formal-unbounded:

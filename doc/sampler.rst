@@ -699,9 +699,9 @@ task ``cover`` shows when the states that matter are first reached.
 ========  =====================================  ===================================  ========
 task      properties                             result                               CPU time
 ========  =====================================  ===================================  ========
-counts    the five that read no share            no failure to a depth of 34 cycles   73 s
-data      all nine                               no failure to a depth of 28 cycles   331 s
-cover     the eight states below                 all reached within 60 cycles         31 s
+counts    the five that read no share            no failure to a depth of 34 cycles   62 s
+data      all nine                               no failure to a depth of 28 cycles   326 s
+cover     the eight states below                 all reached within 60 cycles         43 s
 ========  =====================================  ===================================  ========
 
 The CPU times are those that SymbiYosys reports, measured on a shared and
@@ -725,14 +725,17 @@ that found a polynomial open
 Both bounds therefore cover a whole polynomial to its beat n, two polynomials
 in flight, and ABORT with both open up to both closing beats. The count and
 order properties also cover a second polynomial to its beat n, but neither
-bound reaches a polynomial started after such an ABORT.
+bound reaches a polynomial started after such an ABORT (see below).
 
-We also ran the ``counts`` properties in prove mode with the PDR engine of
-ABC. One run proved them for traces of any length in 77 s. A second run of
-the same model had not finished after 11 minutes, and a run without the
-engine's anytime schedule, whose time-outs follow the wall clock, had not
-finished after 4 minutes. A run time that varies this much does not suit
-continuous integration, so the bounded check stands.
+``make sampler-formal-unbounded`` runs the five properties of ``counts`` in
+prove mode with the PDR engine of ABC, which proves them for traces of any
+length, a polynomial started after an ABORT included. Of four runs of the
+same model, three proved them, in 60 s, 733 s and 1,219 s of CPU time, and one
+was stopped unfinished after 11 minutes. The engine's anytime schedule
+sets its time-outs by the wall clock, so its run time follows the machine's
+load. A run without that schedule had not finished after 4 minutes. The
+target therefore stays outside continuous integration, and the bounded
+``counts`` task stands in CI.
 
 The proof leaves these cases to simulation: packets of more than one beat
 (n of 16 and up at eta 3, 32 and up at eta 2), SHORT and LONG packets, LOG2N

@@ -125,6 +125,7 @@ make gls flips   # a multiply on each synthesized netlist from unknown values,
 
 make sampler-test      # the sampler's unit and top-level tests (part of make test)
 make sampler-formal    # bounded proof of the sampler's output stream
+make sampler-formal-unbounded # its count and order properties unbounded (outside CI)
 make sampler-coverage  # line, branch and cover-point coverage of the sampler
 make sampler-leak      # short fixed-versus-random leakage test (CI)
 make sampler-leak-full # full leakage test (outside CI)
@@ -196,6 +197,7 @@ figures in `doc/verification.rst`.
 | each output share alone uniform mod q, chi-square at 0.001 | 39.25 (q = 17), 144.57 (q = 97) | 16.16 and 17.17 (q = 17), 76.18 and 82.25 (q = 97) | `make sampler-test` (share_stats) |
 | line and branch coverage of the sampler | 90% | 99.3% of lines, 98.6% of branches, 19 of 19 cover-point bins | `make sampler-coverage` |
 | output stream proof at n = 4, randomness valids free | bounded | passes to depth 34 (the five count and order properties) and 28 (all nine); beat n of the first polynomial at step 27, ABORT with two polynomials open at step 17 | `make sampler-formal` |
+| the five count and order properties of that proof, traces of any length | proved | proved, 1,219 s of CPU | `make sampler-formal-unbounded` |
 | planted faults: ten one-line faults and six deliberate masking bugs | | ten one-line faults: 9 caught, 1 waived as equivalent; masking bugs: 4 caught by the short leakage run (M35 and M38 on this RTL, M37 and M40 on the RTL before the converter's adders moved to the common leaf), 1 (M36) only by the full run, 1 (M39) not caught (see known issues) | `make mutants` |
 
 The sampler's tests reproduce the Python SHAKE256 vectors for every n, eta
@@ -234,8 +236,12 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
   polynomials in flight with ABORT, but not a polynomial started after an
   ABORT that found one open (step 39), packets of more than one beat, SHORT
   and LONG packets, q other than 3,329 or the uniform source's own logic.
-  Those are checked by the same properties in simulation only. The properties
-  are safety properties, so a polynomial that never ends breaks none of them.
+  Those are checked by the same properties in simulation only. The count and
+  order properties are also proved unbounded by `make sampler-formal-unbounded`,
+  outside CI: three of four runs of the same model proved them, in 1 to 20
+  minutes of CPU, and one was stopped unfinished after 11 minutes. The
+  properties are safety properties, so a polynomial that never ends breaks
+  none of them.
 - Masked sampler, leakage: a point fails when abs(t) exceeds 4.5 in both
   halves of the traces. The largest single-set figures of the short run, over
   millions of tests, are above 4.5 (5.90 on a register bit of the mask generator's state, 5.06 on a probe pair); `doc/sampler.rst` gives the
