@@ -527,15 +527,22 @@ sampler-leak: $(foreach run,$(LEAK_SHORT),$(LEAK_DIR)/$(call leak_field,$(run),1
 sampler-leak-full: $(foreach run,$(LEAK_FULL),$(LEAK_DIR)/$(call leak_field,$(run),1).txt)
 
 # SAMPLER FORMAL
-# Bounded proofs of the sampler's stream properties at n = 16, with the mask
-# generator's keystream valid left free (depths in formal/sampler/sampler.sby),
-# and their cover points
+# Bounded proofs of the sampler's stream properties at n = 4, with the
+# randomness valids left free (depths in formal/sampler/sampler.sby), and
+# their cover points
 .PHONY: sampler-formal
 
 sampler-formal:
 	sby -f -d $(BUILD_DIR)/formal/sampler_counts formal/sampler/sampler.sby counts
 	sby -f -d $(BUILD_DIR)/formal/sampler_data formal/sampler/sampler.sby data
 	sby -f -d $(BUILD_DIR)/formal/sampler_cover formal/sampler/sampler.sby cover
+
+# The count and order properties for traces of any length, outside CI because
+# the engine's run time varies widely from run to run on the same model
+.PHONY: sampler-formal-unbounded
+
+sampler-formal-unbounded:
+	sby -f -d $(BUILD_DIR)/formal/sampler_unbounded formal/sampler/sampler.sby unbounded
 
 clean:
 	rm -rf $(BUILD_DIR)
