@@ -149,44 +149,140 @@ module ond_chk_horner
   end
 
   // LANE ACCUMULATOR
-  coef_t lane_acc_q;
-  coef_t lane_acc_next;
+  // The accumulator is held below 2p and is reduced only on its way out, so
+  // the loop holds one carry-save level and one carry network and no select
+  // behind the adder. Whether it has reached p is formed beside the sum from
+  // the same operands and registered in copies, each driving a quarter of the
+  // bits of one adder, because one flag register cannot drive both adders in
+  // a cycle.
+  localparam int unsigned AccWidth = CoefWidth + 1;
+  localparam int unsigned SignWidth = CoefWidth + 2;
+  localparam int unsigned QuarterCopies = 4;
+  localparam int unsigned OverCopies = 2 * QuarterCopies;
 
-  logic  unused_acc_wrapped;
+  typedef logic [AccWidth-1:0] acc_t;
+  typedef logic [SignWidth-1:0] sign_t;
 
-  ond_mod_add #(
-      .Subtract(1'b0)
+  acc_t                   acc_p;
+  sign_t                  sign_p;
+  sign_t                  sign_two_p;
+  acc_t                   lane_acc_q;  // below 2p
+  logic  [OverCopies-1:0] acc_over_copy_q;  // lane_acc_q >= p
+  acc_t                   acc_minus_p;
+  acc_t                   acc_save_bits;
+  acc_t                   acc_save_carries;
+  acc_t                   acc_next;
+  sign_t                  sign_minus_p;
+  sign_t                  sign_save_bits;
+  sign_t                  sign_save_carries;
+  sign_t                  sign_next;
+  logic                   over_next;
+  logic  [ SignWidth-2:0] unused_sign_low;
+
+  assign acc_p      = acc_t'(acc_add_p_q);
+  assign sign_p     = sign_t'(acc_add_p_q);
+  assign sign_two_p = sign_t'({acc_add_p_q, 1'b0});
+
+  // acc - p when over, plus the product
+  for (genvar index = 0; index < AccWidth; index++) begin : gen_acc_minus
+    localparam int unsigned Copy = index * QuarterCopies / AccWidth;
+    assign acc_minus_p[index] = acc_over_copy_q[Copy] && !acc_p[index];
+  end
+
+  assign acc_save_bits = lane_acc_q ^ acc_t'(product) ^ acc_minus_p;
+  assign acc_save_carries = ((lane_acc_q & acc_t'(product)) | (lane_acc_q & acc_minus_p)
+      | (acc_t'(product) & acc_minus_p)) << 1;
+
+  ond_prefix_add #(
+      .Width(AccWidth)
   ) u_acc_add (
-      .a_i      (lane_acc_q),
-      .b_i      (product),
-      .p_i      (acc_add_p_q),
-      .value_o  (lane_acc_next),
-      .wrapped_o(unused_acc_wrapped)
+      .a_i    (acc_save_bits),
+      .b_i    (acc_save_carries),
+      .carry_i(acc_over_copy_q[0]),
+      .sum_o  (acc_next)
   );
+
+  // The same sum less p, whose sign says whether the next value reaches p
+  for (genvar index = 0; index < SignWidth; index++) begin : gen_sign_minus
+    localparam int unsigned Copy = QuarterCopies + index * QuarterCopies / SignWidth;
+    assign sign_minus_p[index] = acc_over_copy_q[Copy] ? !sign_two_p[index] : !sign_p[index];
+  end
+
+  assign sign_save_bits = sign_t'(lane_acc_q) ^ sign_t'(product) ^ sign_minus_p;
+  assign sign_save_carries = ((sign_t'(lane_acc_q) & sign_t'(product))
+      | (sign_t'(lane_acc_q) & sign_minus_p) | (sign_t'(product) & sign_minus_p)) << 1;
+
+  ond_prefix_add #(
+      .Width(SignWidth)
+  ) u_sign_add (
+      .a_i    (sign_save_bits),
+      .b_i    (sign_save_carries),
+      .carry_i(1'b1),
+      .sum_o  (sign_next)
+  );
+
+  assign over_next       = !sign_next[SignWidth-1];
+  assign unused_sign_low = sign_next[SignWidth-2:0];
+
+  // LANE SUM
+  // The finished sum is registered unreduced with its flag, and its last
+  // subtraction of p sits in front of the group's snapshot register. Only
+  // its low CoefWidth bits are kept, as the subtraction needs no more.
+  localparam int unsigned SumCopies = 2;
+
+  coef_t                 sum_value_q;
+  logic  [SumCopies-1:0] sum_over_copy_q;
+  coef_t                 sum_minus_p;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_acc_q  <= '0;
-      sum_valid_o <= 1'b0;
-      sum_o       <= '0;
+      lane_acc_q      <= '0;
+      acc_over_copy_q <= '0;
+      sum_valid_o     <= 1'b0;
+      sum_value_q     <= '0;
+      sum_over_copy_q <= '0;
     end else if (flush_i) begin
-      lane_acc_q  <= '0;
-      sum_valid_o <= 1'b0;
+      lane_acc_q      <= '0;
+      acc_over_copy_q <= '0;
+      sum_valid_o     <= 1'b0;
     end else begin
       sum_valid_o <= product_tag.last;
       if (product_tag.last) begin
-        lane_acc_q <= '0;
-        sum_o      <= lane_acc_next;
+        lane_acc_q      <= '0;
+        acc_over_copy_q <= '0;
+        sum_value_q     <= coef_t'(acc_next);
+        sum_over_copy_q <= {SumCopies{over_next}};
       end else if (product_tag.final_step) begin
-        lane_acc_q <= lane_acc_next;
+        lane_acc_q      <= acc_next;
+        acc_over_copy_q <= {OverCopies{over_next}};
       end
     end
   end
+
+  for (genvar index = 0; index < CoefWidth; index++) begin : gen_sum_minus
+    localparam int unsigned Copy = index * SumCopies / CoefWidth;
+    assign sum_minus_p[index] = sum_over_copy_q[Copy] && !acc_add_p_q[index];
+  end
+
+  ond_prefix_add #(
+      .Width(CoefWidth)
+  ) u_sum_sub (
+      .a_i    (sum_value_q),
+      .b_i    (sum_minus_p),
+      .carry_i(sum_over_copy_q[0]),
+      .sum_o  (sum_o)
+  );
 
   // ASSERTIONS
   `OND_ASSERT(HornerProductAligned, (product_tag.live || product_tag.final_step) |-> product_valid)
   `OND_ASSERT(HornerDeadHeadZero, !head_live |-> head_value == '0)
   `OND_ASSERT(HornerLastIsFinal, product_tag.last |-> product_tag.final_step)
   `OND_ASSERT_KNOWN(HornerSumKnown, sum_valid_o, sum_o)
+  `OND_ASSERT(HornerOverCopies, acc_over_copy_q == '0 || acc_over_copy_q == '1)
+  `OND_ASSERT(HornerSumOverCopies, sum_over_copy_q == '0 || sum_over_copy_q == '1)
+  `OND_ASSERT(HornerAccBelowTwoP, product_tag.final_step |-> lane_acc_q < acc_t'(sign_two_p))
+  `OND_ASSERT(HornerAccOver, product_tag.final_step |-> acc_over_copy_q[0] == (lane_acc_q >= acc_p))
+  `OND_ASSERT(HornerProductReduced, product_tag.final_step |-> product < acc_add_p_q)
+  `OND_ASSERT(HornerSumReduced, sum_valid_o |-> sum_o < acc_add_p_q)
 
 endmodule
