@@ -125,17 +125,17 @@ clock. The RTL now fixes the form of the critical arithmetic:
 * The residue generator selects between the sum and the sum plus one for its
   end-around carry instead of adding the carry in a second chain.
 
-The checker's modular adders (the Horner add and lane accumulator, the combine
-accumulator, the record part sum and the shadow unit's ADD, SUB and MAC) are the
-same ``ond_mod_add``. The shadow unit also registers a one-hot decode of its
-operation at the start and picks its result with it. Synthesis had shared one ripple
+The checker's modular adders (the Horner add, the combine accumulator, the record
+part sum and the shadow unit's ADD, SUB and MAC) are the same ``ond_mod_add``.
+The shadow unit also registers a one-hot decode of its operation at the start
+and picks its result with it. Synthesis had shared one ripple
 adder between ADD and MAC behind the operation decode, which missed the clock by
 142 ps in the small build. The shadow's subtractor reads its own copies of the two
 operand registers, and each Horner lane has a modulus copy for its accumulator
 beside the one for the head add.
 
-Two checker paths are cut, without added latency, by register copies and by a
-wider bound:
+Three checker paths are cut, without added latency, by register copies and by
+wider bounds:
 
 * Each Horner lane takes its pop, last-step and last flags from its own copy of
   the group's head control and ring match (``head_copy_q``, ``match_copy_q``).
@@ -151,22 +151,20 @@ wider bound:
   The bound only differs when a queued stream has no command record, so idle is
   unchanged in correct operation. The old path ran from the queue head through the
   sequencer into the DMA staging pointers (+87.6 ps in ``make synth-small``).
+* The Horner lane accumulator (``lane_acc_q``) holds a value below 2p. Its
+  modular add had looped on the register through the three-operand wrapped sum
+  and a select of all 31 bits, and missed the clock by 27.8 ps in ``make
+  synth-large``. The lane now subtracts p under a registered flag that says the
+  accumulator has reached p, and forms the next flag from the same sum less p in
+  parallel, so the loop holds one carry-save level and one carry network and no
+  select. The flag is kept in eight copies (``acc_over_copy_q``), each driving a
+  quarter of one adder's bits. The finished sum is registered unreduced with its
+  flag (``sum_value_q``, ``sum_over_copy_q``), and its last subtraction of p lies
+  in front of the group's snapshot register, so the lane sum keeps its latency.
 
 The new copies match the ``copy_q``, ``operand_a_q``, ``operand_b_q`` and
 ``add_p_q`` patterns of the synthesis script, so they are not joined back into
 one register.
-
-In the last ``make synth-small`` and ``make synth-large`` runs of this RTL the
-endpoints of the butterfly, checker, scratchpad and twiddle units have at least
-151 ps in the small build. The large build still has three groups below 150 ps:
-
-* the Horner lane accumulator (``lane_acc_q`` and ``sum_o``, 71 ps), whose
-  modular add loops on its own register and ends in a select that drives every
-  bit,
-* the lane operand stage (``early_q`` and ``mul_b_q``) from the sequencer's lane
-  control register ``lane_q`` (82 ps) and from ``pg_active_q`` (101 ps), which
-  reach the operand selects through the sequencer's output mux without a
-  register.
 
 Two address sums are split at their low bits. The staging range check adds the byte
 count to the low address bits and picks the upper half, incremented alongside, by
@@ -208,8 +206,8 @@ Results
 The slack is from the synthesis timing report, which takes the clock as ideal,
 estimates wire load from fan-out and leaves the buffering of high fan-out nets to
 layout. Synthesis also gives an estimate of the whole design after placement, clock
-tree and buffering, which meets the clock with 64 ps to spare in the small build
-and 77 ps in the large build. Synthesis gives the same result for the same
+tree and buffering, which meets the clock with 15 ps to spare in the small build
+and 60 ps in the large build. Synthesis gives the same result for the same
 source, but the report slacks move by up to about 250 ps after small RTL
 changes, also in units whose RTL did not change. Areas are in square
 micrometres and include the macros. A unit's worst path is the worst path that
@@ -221,15 +219,15 @@ Small build, measured by ``make synth-small``:
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         14,675   2,292.7      +387.8  ``u_ring_mgr/pf_ring_addr_copy_q`` to ``pf_addr_q``
-``u_dma``          27,599   5,847.4      +431.6  ``u_read/u_unpack/width_q`` to ``u_read/desc_open_copy_q``
-``u_seq``          19,283   3,248.8      +150.1  ``u_ctrl/u_ranges/first_start_q`` to ``store_below_q``
-``u_param_gen``     8,824   1,401.0      +472.9  ``issue_round_q`` to ``imm_w_q``
-``u_scratchpad``    8,498   7,794.8      +197.7  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       2,804   7,172.0      +323.7  RAM wrapper ``rd_row_copy_q`` to ``decoded_3_q``
-``u_bfly_array``   10,970   1,562.7      +362.0  ``u_seq/u_pipe/lane_q`` to lane 0 ``early_q[1]``
-``u_checker``      40,531   6,134.1      +258.2  ``u_bind/queue_head_q`` to a group's ``fill_q``
-whole design      133,284  35,461.4      +150.1  as ``u_seq``
+``u_host``         14,588   2,290.2      +337.8  ``u_seq/u_ctrl/result_valid_q`` to ``u_regs/ecc_count_q``
+``u_dma``          27,408   5,842.8      +151.3  ``u_commit/index_q`` to ``u_burst/beat_addr_q``
+``u_seq``          19,243   3,248.0      +119.7  ``u_ctrl/u_ranges/first_start_q`` to ``store_below_q``
+``u_param_gen``     8,859   1,403.5      +477.7  ``u_tags/read_ptr_q`` to ``issue_round_q``
+``u_scratchpad``    8,450   7,794.6      +170.9  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       2,793   7,171.5      +358.2  RAM wrapper ``rd_row_copy_q`` to ``decoded_3_q``
+``u_bfly_array``   10,883   1,553.4      +344.4  ``u_seq/u_pipe/lane_q`` to lane 0 ``mul_b_q``
+``u_checker``      40,673   6,163.2      +279.5  ``u_seq/u_ctrl/u_flow/job_state_q`` to ``u_setup/response_exp_q``
+whole design      132,971  35,474.0      +119.7  as ``u_seq``
 ================  =======  ========  ==========  ==========================================================
 
 Large build, measured by ``make synth-large``:
@@ -237,38 +235,39 @@ Large build, measured by ``make synth-large``:
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         14,521   2,301.0      +341.3  ``u_ring_mgr/pf_ring_addr_copy_q`` to ``pf_addr_q``
-``u_dma``          58,344  11,069.3      +194.9  ``u_commit/index_q`` to ``u_burst_copy/left_q``
-``u_seq``          26,283   4,625.3      +297.2  ``u_ctrl/u_ranges/first_start_q`` to ``store_below_q``
-``u_param_gen``    10,632   1,697.5      +162.0  ``p_q`` to ``n_inv_q``
-``u_scratchpad``   44,083  23,721.7      +176.4  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       5,642  14,318.4      +342.3  macro read data to ``decoded_3_q``
-``u_bfly_array``   60,157   8,543.0      +126.7  lane 3 ``u_mont_mul/product_q`` to ``out0_q``
-``u_checker``     131,229  20,046.3       −27.8  Horner ``lane_acc_q`` to itself (lane 0, group 1)
-whole design      350,995  86,331.3       −27.8  as ``u_checker``
+``u_host``         14,680   2,299.8      +258.7  ``u_ring_mgr/pf_ring_addr_copy_q`` to ``pf_addr_q``
+``u_dma``          58,481  11,092.5      +295.9  ``u_commit/state_q`` to ``u_stage/u_pack/buffer_q``
+``u_seq``          26,197   4,615.4      +233.7  ``u_ctrl/u_job/count_q`` to ``cmd_selected``
+``u_param_gen``    10,425   1,684.0      +126.5  ``p_q`` to ``n_inv_q``
+``u_scratchpad``   44,048  23,698.4      +213.5  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       5,635  14,317.5      +189.3  macro read data to ``decoded_3_q``
+``u_bfly_array``   60,313   8,560.0      +176.8  lane 1 ``u_mont_mul/product_q`` to ``out0_q``
+``u_checker``     133,298  20,233.3      +160.9  Horner multiplier ``ab_parts_q`` to ``t_q`` (lane 3, group 1)
+whole design      353,163  86,508.7      +126.5  as ``u_param_gen``
 ================  =======  ========  ==========  ==========================================================
 
-Failing paths
--------------
+Worst paths
+-----------
 
-The small build meets the clock in the report with every endpoint at 150 ps or
-more. The large build fails it at one loop: the Horner lane accumulator of the
-checker (``lane_acc_q``, −27.8 ps, and ``sum_o``, −25.0 ps, which it loads). Its
-modular add runs from the accumulator register back to itself, and synthesis
-builds the add as a ripple chain and drives the 31-bit result select from one
-unbuffered gate, which the report charges about 340 ps. The same path failed by
-the same figure in the two runs before the last one, whose RTL differed only in
-the ring manager, the sequencer and the RAM wrapper. The best figure of this
-round was +87.0 ps, in a run of the RTL before the last ring manager and
-sequencer fix, where this path did not fail. The fix we see, an accumulator held
-below 2p with its reduction taken from a registered flag, changes the checker's
-Horner lanes and was not made. No timing exception was added. The layout of the
-large lane group meets 400 MHz at both corners (below), and synthesis's own
-layout estimate meets it.
+Neither build has a failing endpoint in the report, and no timing exception was
+added. Two runs of ``make synth-large`` in a row on this RTL gave the same
+figures, and one run of ``make synth-small`` gave the small table above. The
+large build had failed by 27.8 ps at the Horner lane accumulator until the
+accumulator was held below 2p (see Datapath arithmetic). That loop is now not
+among the 200 worst endpoints that synthesis reports in either build, the last
+of which have 280.3 ps (large) and 291.9 ps (small).
 
-Two more endpoint groups of the large build lie below 150 ps without failing:
-the lane's final subtraction from the multiplier's product (+126.7 ps) and the
-lane operand stage from the sequencer's lane control ``lane_q`` (+129.8 ps).
+Three endpoint groups lie below 150 ps:
+
+* the sequencer's staging range check (``store_below_q`` from ``first_start_q``,
+  +119.7 ps) in the small build,
+* the sequencer's address generator (``mask_q`` and ``dist_q`` from the job
+  state, +138.3 ps) in the small build,
+* the parameter generator's n⁻¹ (``n_inv_q`` from ``p_q``, +126.5 ps) in the
+  large build.
+
+None of these units changed with the accumulator. The staging range check had
++150.1 ps in the last run before that change.
 
 Layout
 ------
@@ -313,7 +312,7 @@ small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44
 small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42.9     +6.5  proved
 small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved
 small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved
-small  ``ond_checker``      45,939       0    6,555.6    +535.7   +1023.8    +39.9     +4.7  proved
+small  ``ond_checker``      46,311       0    6,605.5    +560.0   +1063.4    +36.3     +4.6  proved
 large  ``ond_host``         18,990       0    2,653.1    +420.8   +1233.2    +56.7    +12.8  proved
 large  ``ond_dma``          89,570       9   13,807.4    +316.1    +999.3    +58.0     +9.2  unfinished
 large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved
@@ -321,13 +320,16 @@ large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42
 large  ``ond_scratchpad``   74,888      64   26,568.1    +474.9   +1250.4    +42.0     +6.0  proved
 large  ``ond_twiddle``      11,363       4   14,987.9    +664.4   +1262.4    +41.5     +5.4  proved
 large  ``ond_bfly_lane``    17,687       0    2,346.6    +488.7   +1238.8    +39.6     +4.4  proved
-large  ``ond_chk_group``    59,129       0    8,331.3    +559.4   +1034.1    +35.0     +3.4  proved
+large  ``ond_chk_group``    59,484       0    8,388.3    +542.7   +1062.0    +36.4     +3.8  proved
 =====  ==================  =======  ======  =========  ========  ========  =======  =======  ===========
 
 The units were laid out in two groups, because the ring manager, the sequencer
 and the RAM wrapper of the twiddle store changed last. The other ten units were
 laid out on RTL that differs from the final RTL only in those files, and every
-routed unit but the two DMA units is proved equal to the final RTL. Each proof runs with ``rst_ni``
+routed unit but the two DMA units is proved equal to the final RTL. The two
+checker units (``ond_checker`` of the small build and ``ond_chk_group`` of the
+large one) were laid out and proved once more after the Horner lane accumulator
+changed, on the final RTL (61 s and 80 s). Each proof runs with ``rst_ni``
 low in the first cycle, and every unknown of the reference is matched, none
 taken as don't care. The references of the ring manager, sequencer, parameter
 generator and checker hold unknowns (the unreachable default of a select), and
@@ -345,7 +347,7 @@ missed hold at BC by 3.3 ps on the RTL before the RAM wrapper's row select
 copies and passes on the final RTL.
 
 Each synthesized build is proved equal to its RTL by ``make equiv`` with every
-unknown of the reference matched (small 214 s, large 767 s), and ``make gls
+unknown of the reference matched (small 362 s, large 1,067 s), and ``make gls
 flips`` runs ``param_and_multiply`` on each synthesized netlist from unknown
 values, with every control output known at the reset release, and detects one
 flip of each kind of check copy (address generator, sequencer pipeline, DMA
