@@ -483,8 +483,8 @@ Measured by ``make test`` (fault_campaign), seed 1:
 =====  ========  ======  =========  =====  ======
 build  detected  missed  no effect  hangs  figure
 =====  ========  ======  =========  =====  ======
-small  1,044     0       956        0      100%
-large  932       0       1,068      0      100%
+small  1,024     0       976        0      100%
+large  896       0       1,104      0      100%
 =====  ========  ======  =========  =====  ======
 
 Recovery (fault_recovery and fault_counters) takes at most 131 cycles from

@@ -170,13 +170,19 @@ random register and RAM state before reset (`make test`).
 | line and branch coverage, both builds merged | 98.6% of lines, 98.1% of branches, 25 of 25 cover-point bins | `make coverage` |
 | ring manager proof | bounded to depth 24, passes; 9 of 9 cover points | `make formal` |
 | planted faults (engine rows) | 30 rows: 28 caught, 2 waived as equivalent | `make mutants` |
-| synthesis at 400 MHz, slow corner | small: no failing endpoint, worst +150.1 ps; large: fails the report by 27.8 ps at the checker's Horner lane accumulator (see known issues) | `make synth` |
+| synthesis at 400 MHz, slow corner | no failing endpoint; worst +119.7 ps (small, `make synth-small`) and +126.5 ps (large, two runs of `make synth-large`) | `make synth` |
 | layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners (16 of 16) | `make pnr-all` |
 | each routed unit equal to its RTL | 14 of 16 proved with every unknown of the reference matched; the two DMA units had not finished (see known issues) | `make equiv-pnr` |
 | each synthesized build equal to its RTL | proved for both, every unknown of the reference matched | `make equiv` |
 | multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass in both builds, control outputs known at the reset release | `make gls flips` |
 
-Every figure above is of the RTL as it stands. The large build's butterfly
+Every figure above is of the RTL as it stands, except line and branch
+coverage and the planted faults, which were measured before the last change
+to the checker (its Horner lane accumulator) and were not run again. After
+that change we ran the checker's unit tests, every top-level test of both
+builds (also from a random start), synthesis, the layout and equivalence of
+the two checker units, `make equiv` and `make gls flips` again, and the
+figures above are theirs. The large build's butterfly
 array and checker are laid out at reduced size (one lane, one lane group),
 and its DMA and scratchpad, which are over 40,000 cells, are laid out whole.
 The per-unit figures are in `doc/synthesis.rst`, and the verification
@@ -205,18 +211,10 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
 
 ## Known issues
 
-- Timing: the synthesis report of the large build misses 400 MHz by 27.8 ps
-  at one loop, the checker's Horner lane accumulator (`lane_acc_q` and the
-  `sum_o` it loads), in the last three runs (`make synth-large`). The best
-  figure of this round was +87.0 ps, on the RTL before the last ring manager
-  and sequencer fix. The small build meets it with every endpoint at 150 ps
-  or more (`make synth-small`, +150.1 ps). The layout of every unit, the
-  large lane group included, meets the clock at both corners, and no timing
-  exception was added. `doc/synthesis.rst` has the figures and the fix we see.
-- Release 1.0 is not tagged, because of the timing miss above and because
-  the equivalence proofs of the two routed DMA units had not finished: with
-  every unknown matched they were still searching after 32 minutes of a
-  90-minute budget when the release was checked (`make equiv-pnr`).
+- Release 1.0 is not tagged, because the equivalence proofs of the two
+  routed DMA units had not finished: with every unknown matched they were
+  still searching after 32 minutes of a 90-minute budget when the release was
+  checked (`make equiv-pnr`).
 - A job whose hand-over held a flipped descriptor word fails with FAULT and,
   on a ring with RETRY, its retry fails the same way, because the descriptor
   words are held once. The job is never run from the flipped word.
