@@ -177,12 +177,13 @@ random register and RAM state before reset (`make test`).
 | multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass in both builds, control outputs known at the reset release | `make gls flips` |
 
 Every figure above is of the RTL as it stands, except line and branch
-coverage and the planted faults, which were measured before the last change
-to the checker (its Horner lane accumulator) and were not run again. After
-that change we ran the checker's unit tests, every top-level test of both
-builds (also from a random start), synthesis, the layout and equivalence of
-the two checker units, `make equiv` and `make gls flips` again, and the
-figures above are theirs. The large build's butterfly
+coverage and the planted faults outside the checker, which were measured
+before the last change to the checker (its Horner lane accumulator) and were
+not run again. After that change we ran the checker's unit tests, every
+top-level test of both builds (also from a random start), the checker's four
+planted-fault rows (all caught), lint, elab, synthesis, the layout and
+equivalence of the two checker units, `make equiv` and `make gls flips`
+again, and the figures above are theirs. The large build's butterfly
 array and checker are laid out at reduced size (one lane, one lane group),
 and its DMA and scratchpad, which are over 40,000 cells, are laid out whole.
 The per-unit figures are in `doc/synthesis.rst`, and the verification
