@@ -296,10 +296,11 @@ PNR_REGFILE_LEF := $(PNR_ROOT)/lef/fakeregfile_128x64.lef
 
 $(PNR_REGFILE_LEF): $(ASAP7_PLATFORM)/lef/fakeregfile_128x64.lef
 	@mkdir -p $(dir $@)
-	sed 's/RECT 0.1 0 8.260 33.600/RECT 0 0 8.360 33.600/' $< > $@.$$$$.tmp
-	test $$(grep -c 'RECT 0 0 8.360 33.600' $@.$$$$.tmp) -eq 4 \
-	  || { echo "register file obstruction not found in $<"; exit 1; }
-	mv $@.$$$$.tmp $@
+	tmp=$@.$$$$.tmp; \
+	sed 's/RECT 0.1 0 8.260 33.600/RECT 0 0 8.360 33.600/' $< > $$tmp; \
+	test "$$(grep -c 'RECT 0 0 8.360 33.600' $$tmp)" -eq 4 \
+	  || { rm -f $$tmp; echo "register file obstruction not found in $<"; exit 1; }; \
+	mv $$tmp $@
 
 pnr: $(PNR_REGFILE_LEF)
 	@rm -rf $(PNR_DIR)
