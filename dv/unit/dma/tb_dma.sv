@@ -2164,6 +2164,18 @@ module tb_dma;
     error_ranges.delete();
   endtask
 
+  // Offer one record and hold it until the module takes it
+  task automatic send_record(longint unsigned address, record_t record);
+    rec_req_addr  <= address;
+    rec_req_data  <= record;
+    rec_req_valid <= 1'b1;
+    @(posedge clk);
+    while (!rec_req_ready) begin
+      @(posedge clk);
+    end
+    rec_req_valid <= 1'b0;
+  endtask
+
   task automatic record_case(logic [1:0] resp, string name);
     longint unsigned address;
     record_t         record;
@@ -2184,14 +2196,7 @@ module tb_dma;
     for (longint unsigned byte_addr = address - 16; byte_addr < address + 32; byte_addr++) begin
       guard_before[byte_addr] = mem_get(byte_addr);
     end
-    rec_req_addr  <= address;
-    rec_req_data  <= record;
-    rec_req_valid <= 1'b1;
-    @(posedge clk);
-    while (!rec_req_ready) begin
-      @(posedge clk);
-    end
-    rec_req_valid <= 1'b0;
+    send_record(address, record);
     while (!rec_done) begin
       @(posedge clk);
     end
@@ -2274,16 +2279,9 @@ module tb_dma;
     if (which == RetryHeld) begin
       aw_hold = 1'b1;
     end
-    rec_req_addr  <= address;
-    rec_req_data  <= record;
-    rec_req_valid <= 1'b1;
     fork
       begin
-        @(posedge clk);
-        while (!rec_req_ready) begin
-          @(posedge clk);
-        end
-        rec_req_valid <= 1'b0;
+        send_record(address, record);
         rec_req_addr  <= ~address;
         rec_req_data  <= ~record;
       end
@@ -2376,17 +2374,8 @@ module tb_dma;
       run_commit(status, partial, command);
       begin
         repeat (30) @(posedge clk);
-        rec_req_addr  <= address;
-        rec_req_data  <= record;
-        rec_req_valid <= 1'b1;
         fork
-          begin
-            @(posedge clk);
-            while (!rec_req_ready) begin
-              @(posedge clk);
-            end
-            rec_req_valid <= 1'b0;
-          end
+          send_record(address, record);
           flip_record_aw(1'b0);
         join
         while (!rec_done) begin
