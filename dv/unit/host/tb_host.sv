@@ -1414,11 +1414,22 @@ module tb_host;
     check(progress_limit == 16'(fault_reg("OND_WATCHDOG_RESET")), "progress limit after reset");
   endtask
 
+  // One-cycle pulse on the record and idle fault inputs
+  task automatic pulse_faults(bit record, bit idle);
+    @(posedge clk) begin
+      record_fault      <= record;
+      idle_fault_direct <= idle;
+    end
+    @(posedge clk) begin
+      record_fault      <= 1'b0;
+      idle_fault_direct <= 1'b0;
+    end
+  endtask
+
   task automatic test_idle_fault_count();
     // single pulses, then back to back
     for (int i = 0; i < 5; i++) begin
-      @(posedge clk) idle_fault_direct <= 1'b1;
-      @(posedge clk) idle_fault_direct <= 1'b0;
+      pulse_faults(1'b0, 1'b1);
       wait_cycles(random_below(4));
     end
     @(posedge clk) idle_fault_direct <= 1'b1;
@@ -1429,18 +1440,10 @@ module tb_host;
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 12, "IDLE_FAULT_COUNT counts pulses");
 
     // record path detections, alone and in the same cycle as the others
-    @(posedge clk) record_fault <= 1'b1;
-    @(posedge clk) record_fault <= 1'b0;
+    pulse_faults(1'b1, 1'b0);
     wait_cycles(2);
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 13, "IDLE_FAULT_COUNT counts a record detection");
-    @(posedge clk) begin
-      record_fault      <= 1'b1;
-      idle_fault_direct <= 1'b1;
-    end
-    @(posedge clk) begin
-      record_fault      <= 1'b0;
-      idle_fault_direct <= 1'b0;
-    end
+    pulse_faults(1'b1, 1'b1);
     wait_cycles(2);
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 15, "IDLE_FAULT_COUNT takes two in one cycle");
     @(negedge clk);
@@ -1466,14 +1469,7 @@ module tb_host;
     @(posedge clk) idle_fault_direct <= 1'b0;
     wait_cycles(2);
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 32'hFFFF_FFFF, "IDLE_FAULT_COUNT saturates");
-    @(posedge clk) begin
-      record_fault      <= 1'b1;
-      idle_fault_direct <= 1'b1;
-    end
-    @(posedge clk) begin
-      record_fault      <= 1'b0;
-      idle_fault_direct <= 1'b0;
-    end
+    pulse_faults(1'b1, 1'b1);
     wait_cycles(2);
     expect_read(fault_reg("OND_IDLE_FAULT_COUNT"), 32'hFFFF_FFFF,
                 "IDLE_FAULT_COUNT stays saturated with two at once");
