@@ -2282,8 +2282,8 @@ module tb_dma;
     fork
       begin
         send_record(address, record);
-        rec_req_addr  <= ~address;
-        rec_req_data  <= ~record;
+        rec_req_addr <= ~address;
+        rec_req_data <= ~record;
       end
       begin
         if (which == RetryHeld) begin
