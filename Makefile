@@ -467,7 +467,8 @@ $(LEAK_DIR)/probes.txt: $(LEAK_DIR)/synth/ond_smp_top.v dv/sampler/leak/probes.p
 	$(PYTHON) dv/sampler/leak/probes.py $< $(LEAK_DIR)/synth/registers.tsv $@ \
 	  --liberty $(LEAK_LIBERTY) --skip $(LEAK_SKIP)
 
-$(LEAK_DIR)/obj/leak: $(LEAK_SOURCES) dv/sampler/leak/leak_main.cpp dv/sampler/leak/public.vlt
+$(LEAK_DIR)/obj/leak: $(LEAK_SOURCES) dv/sampler/leak/leak_main.cpp dv/sampler/leak/leak_common.h \
+                     dv/sampler/leak/public.vlt
 	@mkdir -p $(LEAK_DIR)
 	verilator $(LEAK_FLAGS) dv/sampler/leak/public.vlt -F rtl/ond_sampler.f dv/sampler/leak/leak_main.cpp \
 	  --top-module ond_smp_top -Mdir $(LEAK_DIR)/obj -o leak > $(LEAK_DIR)/build.log 2>&1 \
@@ -506,7 +507,8 @@ $(EXACT_DIR)/probes.txt: $(EXACT_DIR)/synth/ond_smp_popcount.v dv/sampler/leak/p
 	$(PYTHON) dv/sampler/leak/probes.py $< $(EXACT_DIR)/synth/registers.tsv $@ \
 	  --liberty $(LEAK_LIBERTY) --observed group0_i group1_i fresh_i --outputs
 
-$(EXACT_DIR)/obj/exact: $(EXACT_SOURCES) $(EXACT_LIST) dv/sampler/leak/exact_main.cpp dv/sampler/leak/public.vlt
+$(EXACT_DIR)/obj/exact: $(EXACT_SOURCES) $(EXACT_LIST) dv/sampler/leak/exact_main.cpp dv/sampler/leak/leak_common.h \
+                      dv/sampler/leak/public.vlt
 	@mkdir -p $(EXACT_DIR)
 	verilator $(LEAK_FLAGS) dv/sampler/leak/public.vlt -F $(EXACT_LIST) dv/sampler/leak/exact_main.cpp \
 	  --top-module ond_smp_popcount -Mdir $(EXACT_DIR)/obj -o exact > $(EXACT_DIR)/build.log 2>&1 \

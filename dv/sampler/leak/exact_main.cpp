@@ -3,7 +3,6 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <fstream>
 #include <map>
 #include <memory>
@@ -12,6 +11,7 @@
 #include <vector>
 
 #include "Vond_smp_popcount.h"
+#include "leak_common.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -24,27 +24,8 @@ constexpr int Spacing = NumStages + 1;  // cycles between two coefficients
 constexpr uint32_t CtrlValid = 1u << 6;
 constexpr int MaxTupleBits = 24;
 
-[[noreturn]] void fail(const std::string &message) {
-  std::fprintf(stderr, "ERROR: %s\n", message.c_str());
-  std::exit(2);
-}
-
-std::string plusarg(int argc, char **argv, const char *key, const std::string &fallback) {
-  const std::string prefix = std::string("+") + key + "=";
-  for (int index = 1; index < argc; ++index) {
-    if (std::strncmp(argv[index], prefix.c_str(), prefix.size()) == 0) return argv[index] + prefix.size();
-  }
-  return fallback;
-}
-
-std::string plain_scope(std::string name) {
-  const std::pair<const char *, const char *> escapes[] = {{"__BRA__", "["}, {"__KET__", "]"}, {"__DOT__", "."}};
-  for (const auto &escape : escapes) {
-    for (size_t at; (at = name.find(escape.first)) != std::string::npos;) name.replace(at, std::strlen(escape.first), escape.second);
-  }
-  name.erase(std::remove(name.begin(), name.end(), '\\'), name.end());
-  return name;
-}
+using leak::fail;
+using leak::plusarg;
 
 // REGISTER BITS
 // Every variable named *_q under the top, one slot a bit.
@@ -56,34 +37,22 @@ struct Slot {
 
 std::vector<Slot> collect(const std::string &top_scope) {
   std::vector<Slot> slots;
-  for (const auto &scope_entry : *Verilated::threadContextp()->scopeNameMap()) {
-    const VerilatedScope *scope = scope_entry.second;
-    if (!scope->varsp()) continue;
-    std::string path = plain_scope(scope->name());
-    if (path.compare(0, top_scope.size(), top_scope) != 0) continue;
-    if (path.size() > top_scope.size() && path[top_scope.size()] != '.') continue;
-    path = path.substr(top_scope.size());
-    if (!path.empty() && path[0] == '.') path = path.substr(1);
-    std::replace(path.begin(), path.end(), '.', '/');
-    for (auto &var_entry : *scope->varsp()) {
-      const std::string name = var_entry.first;
-      if (name.size() < 3 || name.compare(name.size() - 2, 2, "_q") != 0) continue;
-      const VerilatedVar &var = var_entry.second;
-      if (!var.unpackedRanges().empty()) fail("register with an unpacked range: " + name);
-      const std::string full = path.empty() ? name : path + "/" + name;
-      if (var.packedRanges().empty()) {
-        slots.push_back({full, static_cast<const uint8_t *>(var.datap()), 0});
-        continue;
-      }
-      // A nested packed range is named by its flat bit index, as in the register record.
-      int width = 1;
-      for (const auto &range : var.packedRanges()) width *= range.elements();
-      const int low = var.packedRanges().size() == 1 ? var.packedRanges()[0].low() : 0;
-      for (int bit = 0; bit < width; ++bit) {
-        slots.push_back({full + "[" + std::to_string(bit + low) + "]", static_cast<const uint8_t *>(var.datap()), bit});
-      }
+  leak::for_each_variable(top_scope, [&](const std::string &path, const std::string &name, const VerilatedVar &var) {
+    if (name.size() < 3 || name.compare(name.size() - 2, 2, "_q") != 0) return;
+    if (!var.unpackedRanges().empty()) fail("register with an unpacked range: " + name);
+    const std::string full = path.empty() ? name : path + "/" + name;
+    if (var.packedRanges().empty()) {
+      slots.push_back({full, static_cast<const uint8_t *>(var.datap()), 0});
+      return;
     }
-  }
+    // A nested packed range is named by its flat bit index, as in the register record.
+    int width = 1;
+    for (const auto &range : var.packedRanges()) width *= range.elements();
+    const int low = var.packedRanges().size() == 1 ? var.packedRanges()[0].low() : 0;
+    for (int bit = 0; bit < width; ++bit) {
+      slots.push_back({full + "[" + std::to_string(bit + low) + "]", static_cast<const uint8_t *>(var.datap()), bit});
+    }
+  });
   if (slots.empty()) fail("no register found under " + top_scope);
   return slots;
 }
@@ -144,16 +113,10 @@ struct Probe {
 
 std::vector<Probe> read_probes(const std::string &path, const std::map<std::string, int> &by_name) {
   std::vector<Probe> probes;
-  std::ifstream file(path);
-  if (!file) fail("cannot read the probe list " + path);
-  std::string line;
-  while (std::getline(file, line)) {
-    if (line.empty() || line[0] == '#') continue;
-    std::istringstream fields(line);
+  leak::for_each_probe(path, [&](const std::string &name, const std::vector<std::string> &texts) {
     Probe probe;
-    fields >> probe.name;
-    std::string text;
-    while (fields >> text) {
+    probe.name = name;
+    for (const std::string &text : texts) {
       Member member;
       member.name = text;
       const auto found = by_name.find(text);
@@ -174,10 +137,8 @@ std::vector<Probe> read_probes(const std::string &path, const std::map<std::stri
       }
       probe.members.push_back(member);
     }
-    if (probe.members.empty()) fail("probe without members: " + line);
     probes.push_back(probe);
-  }
-  if (probes.empty()) fail("the probe list " + path + " is empty");
+  });
   return probes;
 }
 

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vond_smp_top.h"
+#include "leak_common.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -35,18 +36,8 @@ struct Settings {
   std::string report = "leak_report.txt";
 };
 
-std::string plusarg(int argc, char **argv, const char *key, const std::string &fallback) {
-  const std::string prefix = std::string("+") + key + "=";
-  for (int index = 1; index < argc; ++index) {
-    if (std::strncmp(argv[index], prefix.c_str(), prefix.size()) == 0) return argv[index] + prefix.size();
-  }
-  return fallback;
-}
-
-[[noreturn]] void fail(const std::string &message) {
-  std::fprintf(stderr, "ERROR: %s\n", message.c_str());
-  std::exit(2);
-}
+using leak::fail;
+using leak::plusarg;
 
 // RANDOM SOURCE
 // xoshiro256** seeded from the seed name, so every run is repeatable
@@ -94,36 +85,16 @@ struct Register {
   int low_entry;
 };
 
-std::string plain_scope(std::string name) {
-  const std::pair<const char *, const char *> escapes[] = {{"__BRA__", "["}, {"__KET__", "]"}, {"__DOT__", "."}};
-  for (const auto &escape : escapes) {
-    for (size_t at; (at = name.find(escape.first)) != std::string::npos;) name.replace(at, std::strlen(escape.first), escape.second);
-  }
-  name.erase(std::remove(name.begin(), name.end(), '\\'), name.end());
-  return name;
-}
-
 class Observer {
  public:
   // Every variable named *_q in the design, and the top's data inputs
   void collect(const std::string &top_scope) {
-    for (const auto &scope_entry : *Verilated::threadContextp()->scopeNameMap()) {
-      const VerilatedScope *scope = scope_entry.second;
-      if (!scope->varsp()) continue;
-      std::string path = plain_scope(scope->name());
-      if (path.compare(0, top_scope.size(), top_scope) != 0) continue;
-      if (path.size() > top_scope.size() && path[top_scope.size()] != '.') continue;
-      path = path.substr(top_scope.size());
-      if (!path.empty() && path[0] == '.') path = path.substr(1);
-      std::replace(path.begin(), path.end(), '.', '/');
-      for (auto &var_entry : *scope->varsp()) {
-        const std::string name = var_entry.first;
-        const bool is_register = name.size() > 2 && name.compare(name.size() - 2, 2, "_q") == 0;
-        const bool is_input = path.empty() && (name == "in_share0_i" || name == "in_share1_i");
-        if (!is_register && !is_input) continue;
-        add(path.empty() ? name : path + "/" + name, var_entry.second, is_register);
-      }
-    }
+    leak::for_each_variable(top_scope, [&](const std::string &path, const std::string &name, const VerilatedVar &var) {
+      const bool is_register = name.size() > 2 && name.compare(name.size() - 2, 2, "_q") == 0;
+      const bool is_input = path.empty() && (name == "in_share0_i" || name == "in_share1_i");
+      if (!is_register && !is_input) return;
+      add(path.empty() ? name : path + "/" + name, var, is_register);
+    });
     if (registers_.empty()) fail("no register found under " + top_scope);
   }
 
@@ -249,26 +220,18 @@ bool carries_shares(const std::string &name) {
 
 std::vector<Probe> read_probes(const std::string &path, const Observer &observer) {
   std::vector<Probe> probes;
-  std::ifstream file(path);
-  if (!file) fail("cannot read the probe list " + path);
-  std::string line;
-  while (std::getline(file, line)) {
-    if (line.empty() || line[0] == '#') continue;
-    std::istringstream fields(line);
+  leak::for_each_probe(path, [&](const std::string &name, const std::vector<std::string> &members) {
     Probe probe;
-    fields >> probe.name;
-    std::string member;
-    while (fields >> member) {
+    probe.name = name;
+    for (const std::string &member : members) {
       const int slot = observer.slot_of(member);
       if (slot < 0) fail("probe " + probe.name + ": no simulated register for " + member);
       probe.all_members.push_back(slot);
     }
-    if (probe.all_members.empty()) fail("probe without members: " + line);
     std::sort(probe.all_members.begin(), probe.all_members.end());
     probe.all_members.erase(std::unique(probe.all_members.begin(), probe.all_members.end()), probe.all_members.end());
     probes.push_back(probe);
-  }
-  if (probes.empty()) fail("the probe list " + path + " is empty");
+  });
   return probes;
 }
 
