@@ -206,29 +206,28 @@ Results
 The slack is from the synthesis timing report, which takes the clock as ideal,
 estimates wire load from fan-out and leaves the buffering of high fan-out nets to
 layout. Synthesis also gives an estimate of the whole design after placement, clock
-tree and buffering, which meets the clock with 15 ps to spare in the small build
-and 60 ps in the large build. Synthesis gives the same result for the same
+tree and buffering, which meets the clock with 72.6 ps to spare in the small build
+and 34.5 ps in the large build. Synthesis gives the same result for the same
 source, but the report slacks move by up to about 250 ps after small RTL
 changes, also in units whose RTL did not change. Areas are in square
 micrometres and include the macros. A unit's worst path is the worst path that
-ends in it, so it may start in another unit. Both tables are of the RTL
-before the ring manager's retry word check and the DMA's record detection
-output. The whole design was not synthesized again after them.
+ends in it, so it may start in another unit. Both tables are of the final RTL,
+and two runs of ``make synth`` in a row gave the same figures.
 
 Small build, measured by ``make synth-small``:
 
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         14,588   2,290.2      +337.8  ``u_seq/u_ctrl/result_valid_q`` to ``u_regs/ecc_count_q``
-``u_dma``          27,408   5,842.8      +151.3  ``u_commit/index_q`` to ``u_burst/beat_addr_q``
-``u_seq``          19,243   3,248.0      +119.7  ``u_ctrl/u_ranges/first_start_q`` to ``store_below_q``
-``u_param_gen``     8,859   1,403.5      +477.7  ``u_tags/read_ptr_q`` to ``issue_round_q``
-``u_scratchpad``    8,450   7,794.6      +170.9  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       2,793   7,171.5      +358.2  RAM wrapper ``rd_row_copy_q`` to ``decoded_3_q``
-``u_bfly_array``   10,883   1,553.4      +344.4  ``u_seq/u_pipe/lane_q`` to lane 0 ``mul_b_q``
-``u_checker``      40,673   6,163.2      +279.5  ``u_seq/u_ctrl/u_flow/job_state_q`` to ``u_setup/response_exp_q``
-whole design      132,971  35,474.0      +119.7  as ``u_seq``
+``u_host``         19,793   2,964.8      +264.4  ``u_ring_mgr/pf_data_q`` to ``u_ring_mgr/cpl_claim_q``
+``u_dma``          27,735   5,853.1      +328.8  ``u_write/w_strb_q`` to ``u_write/w_check_q``
+``u_seq``          19,137   3,229.8      +259.0  ``u_ctrl/u_ranges/first_start_q`` to ``store_below_q``
+``u_param_gen``     8,822   1,403.6      +377.9  ``p_q`` to ``r2_q``
+``u_scratchpad``    8,493   7,795.6      +214.9  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       2,806   7,174.8      +326.3  RAM wrapper ``rd_row_copy_q`` to ``decoded_3_q``
+``u_bfly_array``   11,016   1,567.3      +454.6  lane 0 ``u_predict/y_q`` to ``u_predict/err_residue_q``
+``u_checker``      41,098   6,177.8      +205.6  ``u_combine`` part index to ``rob_q``
+whole design      139,003  36,175.2      +205.6  as ``u_checker``
 ================  =======  ========  ==========  ==========================================================
 
 Large build, measured by ``make synth-large``:
@@ -236,39 +235,36 @@ Large build, measured by ``make synth-large``:
 ================  =======  ========  ==========  ==========================================================
 unit              cells    area      slack (ps)  worst path
 ================  =======  ========  ==========  ==========================================================
-``u_host``         14,680   2,299.8      +258.7  ``u_ring_mgr/pf_ring_addr_copy_q`` to ``pf_addr_q``
-``u_dma``          58,481  11,092.5      +295.9  ``u_commit/state_q`` to ``u_stage/u_pack/buffer_q``
-``u_seq``          26,197   4,615.4      +233.7  ``u_ctrl/u_job/count_q`` to ``cmd_selected``
-``u_param_gen``    10,425   1,684.0      +126.5  ``p_q`` to ``n_inv_q``
-``u_scratchpad``   44,048  23,698.4      +213.5  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
-``u_twiddle``       5,635  14,317.5      +189.3  macro read data to ``decoded_3_q``
-``u_bfly_array``   60,313   8,560.0      +176.8  lane 1 ``u_mont_mul/product_q`` to ``out0_q``
-``u_checker``     133,298  20,233.3      +160.9  Horner multiplier ``ab_parts_q`` to ``t_q`` (lane 3, group 1)
-whole design      353,163  86,508.7      +126.5  as ``u_param_gen``
+``u_host``         20,059   2,973.2      +380.2  ``u_ring_mgr/pf_ring_addr_copy_q`` to ``pf_addr_q``
+``u_dma``          58,268  11,067.6      +328.3  ``u_write/w_strb_q`` to ``u_write/w_check_q``
+``u_seq``          26,196   4,620.0      +287.7  ``u_ctrl/u_flow/job_state_q`` to ``u_ctrl/u_job/cmd_selected``
+``u_param_gen``    10,457   1,684.3      +246.8  ``p_q`` to ``one_end_q``
+``u_scratchpad``   43,682  23,658.9      +122.1  ``rd_slot_hot_2_q`` to ``rd_decoded_3_q``
+``u_twiddle``       5,570  14,313.3      +211.8  macro read data to ``decoded_3_q``
+``u_bfly_array``   59,994   8,540.6      +111.5  ``u_seq/u_pipe/lane_q`` to lane 1 ``early_q``
+``u_checker``     131,005  20,204.4      +237.3  Horner multiplier ``mp_parts_q`` to ``mp_high_q`` (lane 3, group 1)
+whole design      355,359  87,072.6      +111.5  as ``u_bfly_array``
 ================  =======  ========  ==========  ==========================================================
 
 Worst paths
 -----------
 
 Neither build has a failing endpoint in the report, and no timing exception was
-added. Two runs of ``make synth-large`` in a row on this RTL gave the same
-figures, and one run of ``make synth-small`` gave the small table above. The
-large build had failed by 27.8 ps at the Horner lane accumulator until the
-accumulator was held below 2p (see Datapath arithmetic). That loop is now not
-among the 200 worst endpoints that synthesis reports in either build, the last
-of which have 280.3 ps (large) and 291.9 ps (small).
+added. The large build had failed by 27.8 ps at the Horner lane accumulator
+until the accumulator was held below 2p (see Datapath arithmetic). The checker's
+worst path is now in the Horner multiplier, at +237.3 ps.
 
-Three endpoint groups lie below 150 ps:
+Every endpoint of the small build has 205 ps or more. In the large build two
+endpoint groups lie below 150 ps:
 
-* the sequencer's staging range check (``store_below_q`` from ``first_start_q``,
-  +119.7 ps) in the small build,
-* the sequencer's address generator (``mask_q`` and ``dist_q`` from the job
-  state, +138.3 ps) in the small build,
-* the parameter generator's n⁻¹ (``n_inv_q`` from ``p_q``, +126.5 ps) in the
-  large build.
+* the butterfly lanes' operand stage ``early_q`` from the sequencer's lane
+  control ``lane_q`` (+111.5 ps to +141.5 ps, lanes 1 and 2),
+* the scratchpad's read decode ``rd_decoded_3_q`` from ``rd_slot_hot_2_q``
+  (+122.1 ps and +136.0 ps).
 
-None of these units changed with the accumulator. The staging range check had
-+150.1 ps in the last run before that change.
+In the run before the ring manager's last change, which touched neither unit,
+they had +176.8 ps and +213.5 ps, an example of the movement described above.
+Both units meet the clock at both corners in their layouts (below).
 
 Layout
 ------
