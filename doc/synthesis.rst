@@ -303,33 +303,32 @@ corner, BC the fast one), and area includes the macros.
 =====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
 build  unit                cells    macros  area µm²   setup WC  setup BC  hold WC  hold BC  equivalence
 =====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
-small  ``ond_host``         23,497       0    3,272.7    +364.8   +1210.4    +53.4    +10.4  proved  72 s
-small  ``ond_dma``          41,283       6    7,069.4    +324.0   +1101.0    +42.3     +6.2  proved  67 s
-small  ``ond_seq``          30,987       0    4,198.3    +660.7   +1091.1    +35.9     +3.4  proved  46 s
-small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44.2     +6.7  proved  18 s
-small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42.9     +6.5  proved  20 s
-small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved   9 s
-small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved  45 s
-small  ``ond_checker``      46,311       0    6,605.5    +560.0   +1063.4    +36.3     +4.6  proved  61 s
-large  ``ond_host``         23,632       0    3,288.6    +460.2   +1236.0    +54.3    +11.6  proved  90 s
-large  ``ond_dma``          89,570       9   13,807.4    +316.1    +999.3    +58.0     +9.2  proved 149 s
-large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved  77 s
-large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42.1     +6.0  proved  38 s
-large  ``ond_scratchpad``   74,888      64   26,568.1    +474.9   +1250.4    +42.0     +6.0  proved  81 s
-large  ``ond_twiddle``      11,363       4   14,987.9    +664.4   +1262.4    +41.5     +5.4  proved   9 s
-large  ``ond_bfly_lane``    17,687       0    2,346.6    +488.7   +1238.8    +39.6     +4.4  proved  53 s
-large  ``ond_chk_group``    59,484       0    8,388.3    +542.7   +1062.0    +36.4     +3.8  proved  80 s
+small  ``ond_host``         23,497       0    3,272.7    +364.8   +1210.4    +53.4    +10.4  proved  47 s
+small  ``ond_dma``          40,878       6    7,039.7    +304.7   +1057.4    +44.2     +6.6  proved  26 s
+small  ``ond_seq``          30,987       0    4,198.3    +660.7   +1091.1    +35.9     +3.4  proved  21 s
+small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44.2     +6.7  proved   7 s
+small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42.9     +6.5  proved   6 s
+small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved   4 s
+small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved  15 s
+small  ``ond_checker``      46,311       0    6,605.5    +560.0   +1063.4    +36.3     +4.6  proved  41 s
+large  ``ond_host``         23,632       0    3,288.6    +460.2   +1236.0    +54.3    +11.6  proved  36 s
+large  ``ond_dma``          90,550       9   13,898.1    +424.2   +1098.7    +64.7     +9.8  proved  42 s
+large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved  17 s
+large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42.1     +6.0  proved   7 s
+large  ``ond_scratchpad``   74,888      64   26,568.1    +474.9   +1250.4    +42.0     +6.0  proved  31 s
+large  ``ond_twiddle``      11,363       4   14,987.9    +664.4   +1262.4    +41.5     +5.4  proved   6 s
+large  ``ond_bfly_lane``    17,687       0    2,346.6    +488.7   +1238.8    +39.6     +4.4  proved  21 s
+large  ``ond_chk_group``    59,484       0    8,388.3    +542.7   +1062.0    +36.4     +3.8  proved  32 s
 =====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
 
-Every unit was laid out again on the final RTL for the last equivalence
-round, and each gave the same figures as the earlier layouts, five of which
-had been made on RTL before the last changes to the ring manager, sequencer
-and twiddle store. The times in the last column are of one ``make -j2
-equiv-pnr`` on a shared machine. Each proof runs with ``rst_ni`` low in the
-first cycle, and every unknown of the reference is matched, none taken as
-don't care. The references of the ring manager, sequencer, parameter
-generator, checker and DMA hold unknowns (the unreachable default of a
-select), and their netlists agree whatever value those take.
+Every unit of both builds was laid out by one ``make -k -j3 pnr-all`` on the
+final RTL, and each routed unit was proved equal to it by one ``make -k -j3
+equiv-pnr``. The times in the last column are of that run, on a shared machine.
+Each proof runs with ``rst_ni`` low in the first cycle, and every unknown of the
+reference is matched, none taken as don't care. The references of the ring
+manager, sequencer, parameter generator, checker and DMA hold unknowns (the
+unreachable default of a select), and their netlists agree whatever value those
+take.
 
 Each proof takes the inner stages of the unit's own synthesis run, the one
 that produced the layout's netlist, as hints. The checker reads these stages
@@ -342,31 +341,23 @@ The two DMA proofs were then still searching after 32 minutes of a 90-minute
 budget, and a run that took the reference's unknowns as don't care was
 stopped unfinished after 45 minutes.
 
-The two ``ond_host`` rows were laid out and proved again after the ring manager
-took the check and repair of the held descriptor before a retry (``make pnr``
-and ``make equiv-unit`` with ``PNR_UNIT=ond_host``). The proofs matched every
-unknown and took 72 s (small) and 90 s (large). The check adds about 4,700
-cells and 640 µm² to the unit, most of it the XOR trees over the 1,024 held
-bits and the write-back into the hand-over register. The DMA rows are of the
-RTL before the DMA's record detection moved to its own output (one register
-and one port), and the DMA was not laid out again. The two
-checker units (``ond_checker`` of the small build and ``ond_chk_group`` of the
-large one) were laid out and proved once more after the Horner lane accumulator
-changed, on the final checker RTL.
+The ring manager's check and repair of the held descriptor before a retry adds
+about 4,700 cells and 640 µm² to the host unit, most of it the XOR trees over the
+1,024 held bits and the write-back into the hand-over register.
 
-The large DMA needed three attempts. At 25% utilization and 0.50 placement
-density it missed hold at BC by 2.8 ps, at 20% and 0.45 by 1.3 ps, and it passes
-at 20% and 0.45 with hold repaired to a 20 ps margin. The small twiddle store
-missed hold at BC by 3.3 ps on the RTL before the RAM wrapper's row select
-copies and passes on the final RTL.
+The large DMA's settings in ``syn/pnr/config.mk`` (20% utilization, 0.45
+placement density, hold repaired to a 20 ps margin) took three attempts when
+they were set. At 25% and 0.50 it missed hold at BC by 2.8 ps, and at 20% and
+0.45 without the margin by 1.3 ps. With them it passes at the first attempt.
 
 Each synthesized build is proved equal to its RTL by ``make equiv`` with every
-unknown of the reference matched (small 362 s, large 1,067 s), and ``make gls
-flips`` runs ``param_and_multiply`` on each synthesized netlist from unknown
-values, with every control output known at the reset release, and detects one
-flip of each kind of check copy (address generator, sequencer pipeline, DMA
-burst and pack) in each netlist. Both were run on the RTL before the retry
-word check and the record detection output, and not again after them.
+unknown of the reference matched (small 340 s, large 1,777 s on a shared
+machine), and ``make gls flips`` runs ``param_and_multiply`` on each
+synthesized netlist from unknown values, with every control output known at
+the reset release (226 and 328 checks passed), and detects one flip of each
+kind of check copy (address generator, sequencer pipeline, DMA burst and pack)
+in each netlist. Both were run on the final RTL, after the two runs of ``make
+synth`` above.
 
 Not done: layout of the whole engine at full size, and timing simulation with
 extracted delays.

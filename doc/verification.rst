@@ -484,16 +484,16 @@ side by side):
 ===========  ==================  ==================
 unit         lines               branches
 ===========  ==================  ==================
-butterfly    240/242 99.2%       36/36 100%
-checker      824/833 98.9%       186/190 97.9%
-common       208/208 100%        34/34 100%
-dma          794/798 99.5%       403/408 98.8%
-regs         377/387 97.4%       104/108 96.3%
-scratchpad   222/228 97.4%       47/50 94.0%
-sequencer    1591/1615 98.5%     460/464 99.1%
+butterfly    196/200 98.0%       31/32 96.9%
+checker      741/750 98.8%       186/190 97.9%
+common       208/208 100%        42/42 100%
+dma          864/869 99.4%       442/448 98.7%
+regs         510/523 97.5%       130/134 97.0%
+scratchpad   224/230 97.4%       51/54 94.4%
+sequencer    1743/1768 98.6%     475/480 99.0%
 top          16/16 100%          4/4 100%
-twiddle      176/178 98.9%       32/34 94.1%
-total        4448/4505 98.7%     1306/1328 98.3%
+twiddle      176/180 97.8%       35/38 92.1%
+total        4678/4744 98.6%     1396/1422 98.2%
 ===========  ==================  ==================
 
 ``rtl/macros`` measures 12/12 lines and 8/8 branches. All 25 cover-point bins

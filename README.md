@@ -173,25 +173,21 @@ random register and RAM state before reset (`make test`).
 
 | check | result | make target |
 |---|---|---|
-| line and branch coverage, both builds merged | 98.6% of lines, 98.1% of branches, 25 of 25 cover-point bins | `make coverage` |
+| line and branch coverage, both builds merged | 98.6% of lines, 98.2% of branches, 25 of 25 cover-point bins | `make coverage` |
 | ring manager proof | bounded to depth 24, passes; 9 of 9 cover points | `make formal` |
 | planted faults (engine rows) | 30 rows: 28 caught, 2 waived as equivalent | `make mutants` |
-| synthesis at 400 MHz, slow corner | no failing endpoint; worst +119.7 ps (small, `make synth-small`) and +126.5 ps (large, two runs of `make synth-large`) | `make synth` |
-| layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners (16 of 16) | `make pnr-all` |
-| each routed unit equal to its RTL | 16 of 16 proved with every unknown of the reference matched, each in under three minutes (small DMA 67 s, large DMA 149 s) | `make equiv-pnr` |
+| synthesis at 400 MHz, slow corner | no failing endpoint in two runs in a row; worst +205.6 ps (small) and +111.5 ps (large) | `make synth` |
+| layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners (16 of 16, each at the first attempt) | `make pnr-all` |
+| each routed unit equal to its RTL | 16 of 16 proved with every unknown of the reference matched, each in under a minute | `make equiv-pnr` |
 | each synthesized build equal to its RTL | proved for both, every unknown of the reference matched | `make equiv` |
 | multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass in both builds, control outputs known at the reset release | `make gls flips` |
 
-Every figure above is of the RTL as it stands, except line and branch
-coverage and the planted faults outside the checker, which were measured
-before the last change to the checker (its Horner lane accumulator) and were
-not run again. After that change we ran the checker's unit tests, every
-top-level test of both builds (also from a random start), the checker's four
-planted-fault rows (all caught), lint, elab, synthesis, the layout and
-equivalence of the two checker units, `make equiv` and `make gls flips`
-again, and the figures above are theirs. The large build's butterfly
-array and checker are laid out at reduced size (one lane, one lane group),
-and its DMA and scratchpad, which are over 40,000 cells, are laid out whole.
+Every figure above is of the final RTL, which is tagged `v1.0`: lint, elab,
+test, coverage, the ring proof and the mutants (one `.ci/run`), two runs of
+`make synth`, `make pnr-all`, `make equiv-pnr`, `make equiv` and `make gls
+flips` all passed on it. The large build's butterfly array and checker are
+laid out at reduced size (one lane, one lane group), and its DMA and
+scratchpad, which are over 40,000 cells, are laid out whole.
 The per-unit figures are in `doc/synthesis.rst`, and the verification
 figures in `doc/verification.rst`.
 
@@ -216,24 +212,20 @@ figures in `doc/verification.rst`.
 The sampler's tests reproduce the Python SHAKE256 vectors for every n, eta
 and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
 
-`.ci/run` on a fresh clone with an empty HOME was timed in parts on this RTL while other runs shared the machine: installation, lint, elab, test and the ring proof took 25 minutes and the engine's coverage 18 minutes on 8 cores. The whole run was not timed on a quiet machine.
+`.ci/run` on a fresh clone with an empty HOME took 30.7 and 35.0 minutes in
+two runs on 8 cores, the second on the tagged commit, while synthesis, layout
+and equivalence runs shared the machine. After lint and elaboration its checks
+run side by side.
 
 ## Known issues
 
-- Release 1.0 is not tagged yet: the release checks are run on the final commit.
 - The DMA's write side keeps one open record, so the ring manager issues
   completion records one at a time.
 - Word parity cannot see two flipped bits of one descriptor word in the
   hand-over register. Such a double flip in the hand-over cycle of a first
   attempt runs the job from the flipped word, because the column word is
-  checked only before a retry.
-- The ring manager's retry word check and the DMA's record detection output
-  were added after the coverage, mutant, whole-design equivalence and
-  gate-level figures above and after the DMA's layout. Those were not run
-  again. The host unit's layout and equivalence, the targets, the fault
-  tests, the ring proof and one whole-design synthesis of each build (timing
-  entry above) were run on the final RTL. The synthesis row of the table
-  above is of the earlier run.
+  checked only before a retry. This lies outside the fault model of one
+  flipped bit that the engine is specified and tested for.
 - Single ECC errors are corrected and counted but not written back, so two
   upsets in one long-lived word become a double error.
 - The ring proof is bounded (depth 24) at two rings and small index widths;
@@ -265,7 +257,5 @@ and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
   justify (`make sampler-pnr`).
 - The second companion block, the fault-checked elliptic-curve engine, is not
   built yet.
-- `.ci/run` takes well over the half hour aimed at (its parts above, plus the
-  sampler's proof, leakage run and coverage and the mutant runs).
 - Test runs that fail today are listed, with their reasons, in
   `dv/known_issues.txt` (none at present).
