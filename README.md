@@ -213,7 +213,7 @@ The sampler's tests reproduce the Python SHAKE256 vectors for every n, eta
 and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
 
 `.ci/run` on a fresh clone with an empty HOME took 30.7 and 35.0 minutes in
-two runs on 8 cores, the second on the tagged commit, while synthesis, layout
+two runs on 8 cores, the second on the RTL and testbench of the tag, while synthesis, layout
 and equivalence runs shared the machine. After lint and elaboration its checks
 run side by side.
 
