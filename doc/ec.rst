@@ -53,6 +53,11 @@ One clock domain (``clk_i``) with one asynchronous active-low reset
 (``rst_ni``). While ``rst_ni`` is low every valid and ready output and
 ``irq_o`` are low, so no port accepts a transfer while the block is in reset.
 
+``rst_ni`` may be asserted asynchronously but must be released synchronously
+to ``clk_i``, within the input delay of the constraints. An AXI4-Lite access
+under way when ``rst_ni`` falls gets no response, so the host side must be
+reset with the block.
+
 ==========================  =====  ===================================================
 port                        dir    description
 ==========================  =====  ===================================================
@@ -126,26 +131,26 @@ read zero and ignore writes.
 
 An access is answered as follows.
 
-==============================================  ===========================================
-access                                          outcome
-==============================================  ===========================================
-CTRL with START while idle                      operation starts (or ends at once with
-                                                BAD_COMMAND), OKAY
-CTRL with START, CLEAR or both while BUSY       SLVERR, no field changes
-CTRL with START and CLEAR together while idle   SLVERR, no field changes
-CTRL with ABORT while BUSY with an operation    operation aborted, OKAY
-CTRL with ABORT while idle or clearing          no effect, OKAY
-COMMAND write while BUSY                        SLVERR, no change
-window write while BUSY or not READY            SLVERR, no change
-window read while BUSY or not READY             zero, OKAY
-write to SCALAR, POINT_X or POINT_Y             the word (bytes by WSTRB) is written, OKAY
-write to RESULT_X or RESULT_Y                   SLVERR, no change
-read of SCALAR                                  zero, OKAY
-read of RESULT when the last operation did not  zero, OKAY
-succeed
-read with a double error in the word's row      zero, SLVERR
-write with a double error in the word's row     SLVERR, no change
-==============================================  ===========================================
+===========================================================  ===========================================
+access                                                       outcome
+===========================================================  ===========================================
+CTRL with START while idle                                   operation starts (or ends at once with
+                                                             BAD_COMMAND), OKAY
+CTRL with START or CLEAR, with or without ABORT, while BUSY  SLVERR, no field changes, nothing aborted
+CTRL with START and CLEAR together while idle                SLVERR, no field changes
+CTRL with ABORT while BUSY with an operation                 operation aborted, OKAY
+CTRL with ABORT while idle or clearing                       no effect, OKAY
+COMMAND write while BUSY                                     SLVERR, no change
+window write while BUSY or not READY                         SLVERR, no change
+window read while BUSY or not READY                          zero, OKAY
+write to SCALAR, POINT_X or POINT_Y                          the word (bytes by WSTRB) is written, OKAY
+write to RESULT_X or RESULT_Y                                SLVERR, no change
+write to ID, STATUS, FAULT_CAUSE, OP_COUNT or FAULT_COUNT    OKAY, no change
+read of SCALAR                                               zero, OKAY
+read of RESULT when the last operation did not succeed       zero, OKAY
+read with a double error in the word's row                   zero, SLVERR
+write with a double error in the word's row                  SLVERR, no change
+===========================================================  ===========================================
 
 Window accesses go through the register file's host port only while the
 engine is idle. A word write is a read-modify-write of its 128-bit row and

@@ -48,6 +48,11 @@ While ``rst_ni`` is low every valid and ready output is low and ``irq_o`` is
 low. After reset every register holds its reset value, every slot and both
 parameter sets are invalid, and no transaction is outstanding on either bus.
 
+``rst_ni`` may be asserted asynchronously but must be released synchronously
+to ``clk_i``, within the input delay of the constraints. An AXI4-Lite access
+under way when ``rst_ni`` falls gets no response, so the host side must be
+reset with the block.
+
 Reset and the attached AXI4 port
 --------------------------------
 
@@ -149,14 +154,17 @@ Where requests meet, the outcome is as follows.
   has not run.
 - A ring with ``RETRY`` set needs at least two completion entries, so with
   ``CPL_SIZE`` = 0 it never starts a job.
-- After FATAL, the records of jobs already running are still written.
+- After FATAL no new job starts until ``CTRL.CLEAR_FATAL``. The records of jobs
+  already running are still written, and ``FATAL_RECORD0-3`` keep the first
+  record whose write failed.
 
 Descriptor
 ----------
 
 A descriptor is 128 bytes: a 16-byte header and seven 16-byte command slots,
 command c at byte 16 + 16c. Words are little-endian. Reserved fields are
-ignored.
+ignored. The engine reads all 128 bytes of a descriptor, whatever COUNT, and a
+read error on any beat is a fetch error.
 
 Header word 0: [15:0] TAG, [18:16] COUNT (commands, 1 to 7), [20] SET (the
 parameter set of the job). Words 1 to 3 are reserved.
@@ -201,9 +209,11 @@ data in natural order holds a(psi^(2i+1)) at index i; in bit-reversed order
 index i holds a(psi^(2 brv(i)+1)).
 
 The PARAM block holds four 32-bit words: p, psi (a primitive 2n-th root of
-unity mod p, in normal form), log2 n, and -p^-1 mod R. The set is invalid from
-the start of the PARAM command until every check passes: p odd, below the
-build's limit, p = 1 mod 2n, psi^n = -1 and the Montgomery constant right.
+unity mod p, in normal form), log2 n, and -p^-1 mod R. The PARAM block may
+start at any byte address. The set is invalid from the start of the PARAM
+command until every check passes: p odd, above 1 and below the build's limit,
+log2 n within the build's range, psi below p, p = 1 mod 2n, psi^n = -1 and the
+Montgomery constant right.
 A PARAM invalidates every slot tagged with its set. A job that holds a PARAM
 holds nothing else.
 
@@ -224,13 +234,17 @@ when the job starts:
   STORE ends with DESCRIPTOR, and COMMAND names that LOAD. Ranges that only
   touch (one ends at the byte before the other starts) do not overlap.
 
-The job checks run in this order, and the first failure is reported: header
-fields, the fields of each command in order, the ring's mask, the job's
-parameter set, then staging capacity and overlap in command order.
+The job checks run in this order, and the first failure is reported: COUNT,
+a PARAM mixed with other commands, the job's SET against the ring's mask, the
+job's set valid, then each command in order (its fields, its slots within the
+build, its slots and a PARAM's SET against the ring's mask), then staging
+capacity and overlap in command order. The job's SET is not checked in a job
+that holds a PARAM.
 
 Each slot has a tag (valid, domain, set). A command that reads an invalid
 slot or a slot of another set ends the job with a slot error; reading a slot
-of the wrong domain ends it with a domain error. Writing a slot sets its tag.
+of the wrong domain ends it with a domain error. A command with both reports
+the slot error. Writing a slot sets its tag.
 
 Completion record
 -----------------
@@ -288,12 +302,15 @@ code   detector
 8      progress watchdog
 =====  ==========================================================
 
-A job that ends in any error invalidates and zeroes every slot that it names
-as a destination before the next job starts, so a half-written slot is never
-read as valid. A ring with ``HALT_ON_ERROR`` halts after any error record.
-A job that ended with FAULT before its commit started is run once more, with
-a new secret, if its ring has ``RETRY`` set and the fault did not damage a
-resident source or a parameter set. Such a job has written no byte of memory.
+A job that ends in any error invalidates and zeroes every slot within the
+build and the ring's mask that it names as a destination before the next job
+starts, so a half-written slot is never read as valid. A ring with
+``HALT_ON_ERROR`` halts after any error record. A job that ended with FAULT
+before its commit started is run once more, with a new secret, if its ring has
+``RETRY`` set and the fault did not damage a resident source or a parameter
+set. Such a job has written no byte of memory. The retry runs after the
+scrub, so a job that reads one of its destination slots before writing it
+ends its retry with SLOT.
 A job whose commit has started is never retried. Every attempt writes its own
 record.
 

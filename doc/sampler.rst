@@ -43,6 +43,11 @@ One clock domain (``clk_i``) with one asynchronous active-low reset
 (``rst_ni``). While ``rst_ni`` is low every valid and ready output, and
 ``irq_o``, is low, so no port accepts a transfer while the block is in reset.
 
+``rst_ni`` may be asserted asynchronously but must be released synchronously
+to ``clk_i``, within the input delay of the constraints. An AXI4-Lite access
+under way when ``rst_ni`` falls gets no response, so the host side must be
+reset with the block.
+
 =========================  =====  ================================================
 port                       dir    description
 =========================  =====  ================================================
