@@ -145,35 +145,33 @@ waits; it never runs on stale, reused or missing randomness.
 
 Where requests meet, the outcome is as follows.
 
-==================================================  ==========================================================
-case                                                outcome
-==================================================  ==========================================================
-ENABLE written with a configuration out of range    ENABLE stays clear, LAST_ERROR is CONFIG, ERROR_COUNT
-                                                    and IRQ_STATUS.ERROR are set, the write completes OKAY
-CONFIG or MODULUS written while ENABLE is set or    SLVERR, no change
-the block is busy
-ENABLE set by a write while ENABLE is clear and     SLVERR, no change
-the block is busy
-ENABLE written 1 while it is already set            no effect, OKAY
-``in_last_i`` before the polynomial's last beat     every coefficient whose 2*eta bits all arrived goes out
-                                                    as usual; the remaining coefficients go out with zero
-                                                    shares and ``out_error_o``, so the output still has n
-                                                    beats; LAST_ERROR SHORT, ERROR_COUNT, IRQ_STATUS.ERROR
-no ``in_last_i`` on the polynomial's last beat      the n coefficients go out, beat n carries
-                                                    ``out_error_o``, and input beats are taken and dropped up
-                                                    to and including the next ``in_last_i``; LAST_ERROR LONG
-ABORT                                               ENABLE is cleared and no new packet is started. Every
-                                                    polynomial that has started and whose beat n has not been
-                                                    taken ends with one beat of zero shares, ``out_last_o``
-                                                    and ``out_error_o``, after the beat already offered, if
-                                                    any, has been taken. Its other coefficients in flight are
-                                                    dropped and their registers zeroed. If the current input
-                                                    packet has not ended, the rest of it is taken and dropped.
-                                                    LAST_ERROR ABORT, counted once per ended polynomial
-ABORT and ENABLE written 1 in the same write        as ABORT
-ENABLE cleared while busy                           takes effect after the current polynomial
-entropy port idle                                   the sampler waits
-==================================================  ==========================================================
+==================================================================  ==========================================================
+case                                                                outcome
+==================================================================  ==========================================================
+ENABLE written with a configuration out of range                    ENABLE stays clear, LAST_ERROR is CONFIG, ERROR_COUNT
+                                                                    and IRQ_STATUS.ERROR are set, the write completes OKAY
+CONFIG or MODULUS written while ENABLE is set or the block is busy  SLVERR, no change
+ENABLE set by a write while ENABLE is clear and the block is busy   SLVERR, no change
+ENABLE written 1 while it is already set                            no effect, OKAY
+``in_last_i`` before the polynomial's last beat                     every coefficient whose 2*eta bits all arrived goes out
+                                                                    as usual; the remaining coefficients go out with zero
+                                                                    shares and ``out_error_o``, so the output still has n
+                                                                    beats; LAST_ERROR SHORT, ERROR_COUNT, IRQ_STATUS.ERROR
+no ``in_last_i`` on the polynomial's last beat                      the n coefficients go out, beat n carries
+                                                                    ``out_error_o``, and input beats are taken and dropped up
+                                                                    to and including the next ``in_last_i``; LAST_ERROR LONG
+ABORT                                                               ENABLE is cleared and no new packet is started. Every
+                                                                    polynomial that has started and whose beat n has not been
+                                                                    taken ends with one beat of zero shares, ``out_last_o``
+                                                                    and ``out_error_o``, after the beat already offered, if
+                                                                    any, has been taken. Its other coefficients in flight are
+                                                                    dropped and their registers zeroed. If the current input
+                                                                    packet has not ended, the rest of it is taken and dropped.
+                                                                    LAST_ERROR ABORT, counted once per ended polynomial
+ABORT and ENABLE written 1 in the same write                        as ABORT
+ENABLE cleared while busy                                           takes effect after the current polynomial
+entropy port idle                                                   the sampler waits
+==================================================================  ==========================================================
 
 When ENABLE is clear and the block is not busy, the mask generator's state
 and the FIFOs are cleared. A share register whose stage holds no valid
@@ -732,19 +730,18 @@ The CPU times are those that SymbiYosys reports, measured on a shared and
 loaded machine. Each further cycle of depth roughly doubles the time of the
 bounded tasks.
 
-===============================================  ====
-state                                            step
-===============================================  ====
-closing beat of an aborted polynomial taken      15
-ABORT with two polynomials open                  17
-a last beat taken with a beat behind it          20
-two polynomials ended at the output              21
-both closing beats taken after such an ABORT     21
-beat n of a polynomial taken without an error    27
-beat n of a second such polynomial taken         31
-beat n of a polynomial started after an ABORT    39
-that found a polynomial open
-===============================================  ====
+==========================================================================  ====
+state                                                                       step
+==========================================================================  ====
+closing beat of an aborted polynomial taken                                 15
+ABORT with two polynomials open                                             17
+a last beat taken with a beat behind it                                     20
+two polynomials ended at the output                                         21
+both closing beats taken after such an ABORT                                21
+beat n of a polynomial taken without an error                               27
+beat n of a second such polynomial taken                                    31
+beat n of a polynomial started after an ABORT that found a polynomial open  39
+==========================================================================  ====
 
 Both bounds therefore cover a whole polynomial to its beat n, two polynomials
 in flight, and ABORT with both open up to both closing beats. The count and
