@@ -116,10 +116,11 @@ read zero and ignore writes.
   written.
 - STATUS: BUSY is set from an accepted START or CLEAR until its last scrub
   ends. DONE, SUCCESS and ERROR are cleared by START and CLEAR and set when an
-  operation ends. ATTEMPT is 1 during and after a first attempt and 2 during
-  and after a retry. READY is set once the register file has been cleared
-  after reset and no operation or CLEAR is running, that is, when the windows
-  can be reached.
+  operation ends. BUSY falls in the cycle in which DONE rises, so every STATUS
+  read after a START shows one of the two. ATTEMPT is 1 during and after a
+  first attempt and 2 during and after a retry. READY is set once the register
+  file has been cleared after reset and no operation or CLEAR is running, that
+  is, when the windows can be reached.
 - FAULT_CAUSE: FIRST is the detector class of the first detection of the most
   recent operation (table below); SEEN has bit 16 + c set for every class c
   that fired in it. Both are cleared by START and CLEAR.
@@ -152,6 +153,9 @@ read with a double error in the word's row                   zero, SLVERR
 write with a double error in the word's row                  SLVERR, no change
 ===========================================================  ===========================================
 
+A CTRL write that arrives in the cycle in which BUSY falls is held for that
+cycle and then taken as while idle.
+
 Window accesses go through the register file's host port only while the
 engine is idle. A word write is a read-modify-write of its 128-bit row and
 updates the element's residue.
@@ -159,28 +163,26 @@ updates the element's residue.
 Outcomes
 --------
 
-==================================================  ==============================================
-case                                                outcome
-==================================================  ==============================================
-START with a reserved curve or operation            nothing run, every element cleared as by
-                                                    CLEAR, then DONE, ERROR BAD_COMMAND
-NIST scalar 0 or >= n                               ERROR BAD_SCALAR
-NIST ECDH point with a coordinate >= p or not on    ERROR BAD_POINT
-the curve
-X25519 all-zero output, every low-order u included  ERROR ZERO_RESULT, results zero
-detection                                           ERROR FAULT with FAULT_CAUSE, retried once
-                                                    when RETRY_EN is set
-double error in an operand element (SCALAR, POINT)  ERROR FAULT, cause ECC, never retried
-read by the engine
-ABORT                                               in-flight operations dropped, every element
-                                                    cleared, DONE with ERROR ABORTED within 500
-                                                    cycles of the write response
-entropy port idle                                   the operation waits, with no fault; ABORT
-                                                    still works
-reset                                               every element, register and counter cleared;
-                                                    an access in the first cycle after reset is
-                                                    served (a window access once READY is set)
-==================================================  ==============================================
+=====================================================================  ==============================================
+case                                                                   outcome
+=====================================================================  ==============================================
+START with a reserved curve or operation                               nothing run, every element cleared as by
+                                                                       CLEAR, then DONE, ERROR BAD_COMMAND
+NIST scalar 0 or >= n                                                  ERROR BAD_SCALAR
+NIST ECDH point with a coordinate >= p or not on the curve             ERROR BAD_POINT
+X25519 all-zero output, every low-order u included                     ERROR ZERO_RESULT, results zero
+detection                                                              ERROR FAULT with FAULT_CAUSE, retried once
+                                                                       when RETRY_EN is set
+double error in an operand element (SCALAR, POINT) read by the engine  ERROR FAULT, cause ECC, never retried
+ABORT                                                                  in-flight operations dropped, every element
+                                                                       cleared, DONE with ERROR ABORTED within 500
+                                                                       cycles of the write response
+entropy port idle                                                      the operation waits, with no fault; ABORT
+                                                                       still works
+reset                                                                  every element, register and counter cleared;
+                                                                       an access in the first cycle after reset is
+                                                                       served (a window access once READY is set)
+=====================================================================  ==============================================
 
 ERROR codes: 0 none, 1 BAD_COMMAND, 2 BAD_SCALAR, 3 BAD_POINT, 4 ZERO_RESULT,
 5 FAULT, 6 ABORTED.

@@ -116,11 +116,20 @@ module ond_ec_regs
   assign host_active = host_req_q.valid || host_wait_q;
 
   // STATE SEEN BY ACCESSES
+  // The checker is idle in the cycle an operation ends, but DONE is set only
+  // at the end of that cycle. BUSY is held through it, so that no STATUS read
+  // falls between the two.
+  logic running;  // START or CLEAR taken, checker not yet idle
+  logic refused;  // reserved command ends after its clearing
+  logic ending;
   logic busy;
   logic ready;
 
-  assign busy  = pending_q || status_i.busy;
-  assign ready = status_i.ready && !busy;
+  assign running = pending_q || status_i.busy;
+  assign refused = refusing_q && !running;
+  assign ending  = status_i.end_valid || refused;
+  assign busy    = running || ending;
+  assign ready   = status_i.ready && !busy;
 
   // WRITE DECODE
   logic                      write_ctrl;
@@ -166,9 +175,9 @@ module ond_ec_regs
 
   // A START or CLEAR that comes before the register file has been cleared
   // after reset is held, not refused, so the first access after reset is
-  // served. No CTRL write is taken in the cycle an operation ends, to keep
-  // the end from overwriting the fields the new START has just cleared.
-  assign write_wait = write_ctrl && ((kick && !busy && !status_i.ready) || status_i.end_valid);
+  // served. A CTRL write in the cycle an operation ends is held as well, and
+  // is then taken as while idle rather than refused by the BUSY still shown.
+  assign write_wait = write_ctrl && ((kick && !busy && !status_i.ready) || ending);
   assign write_go = aw_held_q && w_held_q && !b_valid_q && !host_active && !write_wait;
 
   always_comb begin
@@ -248,13 +257,11 @@ module ond_ec_regs
   // ACCESS HANDLING
   logic end_error;
   logic bad_command;
-  logic refused;
   logic start_taken;
 
   assign end_error   = status_i.end_valid && (status_i.error != ErrNone);
   assign start_taken = write_go && write_ctrl && !write_refused && start_bit;
   assign bad_command = start_taken && !command_valid;
-  assign refused     = refusing_q && !busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,6 +509,8 @@ module ond_ec_regs
   `OND_ASSERT(RegsCommandValid,
               start_o |-> command_o.curve inside {CurveP256, CurveP384, CurveX25519})
   `OND_ASSERT(RegsCommandHeld, busy && !start_o |-> $stable(command_o))
+  // A CLEAR alone ends with DONE clear
+  `OND_ASSERT(RegsBusyFallsWithDone, $fell(busy) |-> done_q || $past(clearing_q && !refusing_q))
   `OND_ASSERT_KNOWN(RegsOutputsKnown, 1'b1, {s_axil_awready_o, s_axil_wready_o, s_axil_bvalid_o,
                                              s_axil_arready_o, s_axil_rvalid_o, host_req_o.valid,
                                              start_o, abort_o, clear_o, irq_o})
