@@ -427,6 +427,7 @@ task run_own_test(output bit known);
     "abort_p384": test_abort(1);
     "abort_x25519": test_abort(2);
     "clear": test_clear();
+    "status_busy_done": test_status_busy_done();
     "abort_phases_p256": test_abort_phases(0);
     "abort_phases_x25519": test_abort_phases(2);
     "reset_busy": test_reset_busy();

@@ -426,3 +426,151 @@ task test_target_e2();
     end
   end
 endtask
+
+// STATUS FROM START TO DONE
+// STATUS is read back to back from a START or ABORT response until it shows
+// DONE. BUSY must fall in the cycle in which DONE rises, so every read before
+// the DONE read shows BUSY and the DONE read does not.
+localparam int unsigned StatusReservedRounds = 40;
+localparam int unsigned StatusAbortRounds = 16;
+localparam int unsigned StatusMaxGap = 4;
+localparam u64_t StatusAbortMin = 20;
+localparam u64_t StatusAbortMax = 3000;
+
+// A success runs a ladder of 255 steps of ten products each, over 5,000
+// cycles, so a back-to-back poll of it gives far more reads than this.
+localparam int unsigned StatusSuccessReads = 100;
+
+// STATUS reads until the first that shows DONE, which must carry the outcome
+// of op. A DONE read that still shows BUSY is followed until BUSY falls, so
+// that the checks of the end see the engine idle.
+task poll_status(ond_ec_tb_op op, u64_t from_cycle, string what, output int unsigned reads,
+                 output int unsigned broken);
+  logic [31:0] status;
+  bit success;
+  reads = 0;
+  broken = 0;
+  do begin
+    read_reg(AddrStatus, status, RespOkay, what);
+    reads++;
+    if (!status[0] && !status[1]) begin
+      broken++;
+      ond_tb_report::check(0, $sformatf(
+                           "%sread %0d shows neither BUSY nor DONE (%08h), %0d cycles on",
+                           what,
+                           reads,
+                           status,
+                           vif.cycle - from_cycle
+                           ));
+    end
+    if (vif.cycle - from_cycle > OpTimeout) give_up($sformatf("%sSTATUS.DONE never set", what));
+  end while (!status[1]);
+
+  success = op.error == ErrNone;
+  if (status[0] || status[2] != success || status[7:4] != 4'(op.error)) begin
+    broken++;
+    ond_tb_report::check(0, $sformatf(
+                         "%sDONE read %0d gives %08h, expected BUSY low, SUCCESS %0b, ERROR %0d",
+                         what,
+                         reads,
+                         status,
+                         success,
+                         op.error
+                         ));
+  end
+  while (status[0]) begin
+    read_reg(AddrStatus, status, RespOkay, what);
+    if (vif.cycle - from_cycle > OpTimeout) give_up($sformatf("%sSTATUS.BUSY never fell", what));
+  end
+endtask
+
+task test_status_busy_done();
+  int unsigned checked[3];
+  int unsigned broken[3];
+  int unsigned broken_by_gap[StatusMaxGap+1];
+  int unsigned required;
+  int unsigned total_checked;
+  int unsigned total_broken;
+  string cases[3] = '{"reserved command", "ABORT", "success"};
+
+  // reserved command, every gap before the first read
+  for (int unsigned round = 0; round < StatusReservedRounds; round++) begin
+    ond_ec_tb_op op = new($sformatf("reserved command, round %0d", round));
+    int unsigned gap = round % (StatusMaxGap + 1);
+    string what = {op.label, ": "};
+    int unsigned reads;
+    int unsigned bad;
+    op.curve = 3;
+    op.operation = 15;
+    wait_ready(what);
+    set_command(op.curve, op.operation);
+    start_op(op);
+    wait_cycles(gap);
+    poll_status(op, start_cycle, what, reads, bad);
+    checked[0] += reads;
+    broken[0] += bad;
+    broken_by_gap[gap] += bad;
+    end_op(op, what);
+  end
+
+  // X25519 KEYGEN aborted at a random point
+  for (int unsigned round = 0; round < StatusAbortRounds; round++) begin
+    ond_ec_tb_op op = random_op(2, 0, $sformatf("X25519 KEYGEN aborted, round %0d", round));
+    u64_t delay = StatusAbortMin + rng.below(StatusAbortMax - StatusAbortMin + 1);
+    int unsigned gap = round % (StatusMaxGap + 1);
+    string what = {op.label, ": "};
+    int unsigned reads;
+    int unsigned bad;
+    wait_ready(what);
+    load_op(op);
+    start_op(op);
+    wait_until(start_cycle + delay);
+    ond_tb_report::check(vif.irq !== 1'b1, $sformatf("%sended before the ABORT", what));
+    write_reg(AddrCtrl, CtrlAbort, 4'hF, RespOkay, what);
+    op.error = ErrAborted;
+    op.result_x = '0;
+    op.result_y = '0;
+    wait_cycles(gap);
+    poll_status(op, write_response_cycle, what, reads, bad);
+    checked[1] += reads;
+    broken[1] += bad;
+    end_op(op, what);
+  end
+
+  // the cheapest success, every gap before the first read
+  for (int unsigned round = 0; round <= StatusMaxGap; round++) begin
+    ond_ec_tb_op op = random_op(2, 0, $sformatf("X25519 KEYGEN to success, round %0d", round));
+    string what = {op.label, ": "};
+    int unsigned reads;
+    int unsigned bad;
+    wait_ready(what);
+    load_op(op);
+    start_op(op);
+    ond_tb_report::check(op.error == ErrNone, $sformatf("%smodel predicts error %0d", what,
+                                                        op.error));
+    wait_cycles(round);
+    poll_status(op, start_cycle, what, reads, bad);
+    checked[2] += reads;
+    broken[2] += bad;
+    ond_tb_report::check(reads >= StatusSuccessReads, $sformatf(
+                         "%sonly %0d STATUS reads before DONE", what, reads));
+    end_op(op, what);
+  end
+
+  foreach (checked[i]) begin
+    $display("INFO: STATUS reads after %s: %0d checked, %0d broken", cases[i], checked[i],
+             broken[i]);
+    total_checked += checked[i];
+    total_broken += broken[i];
+  end
+  foreach (broken_by_gap[gap]) begin
+    $display("INFO: reserved command, %0d idle cycles before the first read: %0d broken", gap,
+             broken_by_gap[gap]);
+  end
+  required = StatusReservedRounds + StatusAbortRounds + (StatusMaxGap + 1) * StatusSuccessReads;
+  $display("STATUS READS %0d checked, %0d broken", total_checked, total_broken);
+  ond_tb_report::check(total_broken == 0, $sformatf(
+                       "%0d STATUS reads broke the rule on BUSY and DONE", total_broken));
+  ond_tb_report::check(total_checked >= required, $sformatf(
+                       "%0d STATUS reads checked, at least %0d expected", total_checked, required));
+endtask
