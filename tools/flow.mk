@@ -13,9 +13,11 @@ SYNTH        := gatesyn
 SYNTH_VERSION := gatesyn --version
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_SUMMARY := grep -h "^Note: \[FLOW-040\]"
-# Fails unless the results report gives a worst slack of zero or more
-SYNTH_MET    := awk '/^worst slack / {found = 1; slack = $$3} \
-                END {if (!found) {print "no worst slack in " FILENAME; exit 1} \
+# Fails unless the results report gives a worst slack of zero or more. A
+# report with no timed path gives the worst slack as none, which fails too.
+SYNTH_MET    := awk '/^worst slack / {slack = $$3} \
+                END {if (slack !~ /^[-+]?[0-9]+(\.[0-9]+)?$$/) { \
+                       print "no worst slack in " FILENAME; exit 1} \
                      print "worst slack " slack " ps"; exit slack < 0}'
 
 PNR_EXE      := $(shell command -v laypnr)
