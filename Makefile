@@ -269,6 +269,7 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	  || { tail -20 $(SYNTH_DIR)/$*/synth.log; exit 1; }
 	@$(SYNTH_SUMMARY) $(SYNTH_DIR)/$*/synth.log
 	@cat $(SYNTH_DIR)/$*/results.rpt
+	$(SYNTH_MET) $(SYNTH_DIR)/$*/results.rpt
 
 # LAYOUT
 # One unit at a time, synthesized alone (make pnr PNR_BUILD=small PNR_UNIT=ond_twiddle).
