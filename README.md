@@ -176,7 +176,8 @@ make test        # unit and top-level tests of all three blocks, also from a
 make formal      # bounded proof of the ring manager and its cover points
 make coverage    # line, branch and cover-point coverage of the engine's tests
 make mutants     # planted faults against the tests that should catch them
-make synth       # synthesis of both builds at 400 MHz, slow corner (release check)
+make synth       # synthesis of both builds at 400 MHz, slow corner, failing on
+                 # negative slack (release check)
 make pnr-all     # layout of every unit of both builds (release check)
 make equiv       # each synthesized build proved equal to its RTL (release check)
 make equiv-pnr   # each routed unit proved equal to its RTL (release check)
@@ -264,7 +265,7 @@ figures in `doc/verification.rst`.
 | S2: largest abs(t), fixed versus random, register bits and Hamming distances (a) and glitch-extended probes (b), short run, 6,000 traces at eta 3, q = 3,329 and 3,000 at eta 2, q = 17 | 4.5 | no point over 4.5 in both halves (largest 3.10 in both halves; 5.90 in one set) | `make sampler-leak` |
 | S2, masked adder alone: every glitch-extended probe over every sharing and fresh bit of a coefficient, eta 2 and 3 | no probe depends on the secret | none does (98 probe groups at eta 3, 95 at eta 2) | `make sampler-leak-exact` |
 | S2: the same, full run, three configurations of 20,000 traces | 4.5 | no point over 4.5 in both halves (largest 3.57 in both halves; 5.36 in one set) | `make sampler-leak-full` |
-| S3: synthesis at 400 MHz, slow corner | no failing endpoint | worst +191.2 ps | `make sampler-synth` |
+| S3: synthesis at 400 MHz, slow corner | no failing endpoint | worst +191.2 ps | `make sampler-synth-met` |
 | S3: layout of the whole block | routed, no DRC, no negative slack | 41,621 nets routed, 0 DRC; setup +615.9 ps (WC), hold +4.9 ps (BC) | `make sampler-pnr` |
 | S3: synthesized and routed netlists equal to the RTL | proved | both proved, every unknown matched | `make sampler-equiv` |
 | S3: a top-level test on the synthesized and routed netlists from unknown values | pass | vectors passes on both, control outputs known | `make sampler-gls sampler-gls-pnr` |
@@ -295,7 +296,7 @@ to the rise of `irq_o`, with entropy valid in every cycle.
 | multiplier latency alone, s = 8 and 12 | 90, 130 | 85 to 88, 123 to 126 | `make ec-test` (unit tb_ec_mul) |
 | multiplier issue interval with four products in flight, s = 8 and 12 | 16, 24 | 16, 24 | `make ec-test` (unit tb_ec_mul) |
 | multiplier quotient digit and a_i flips, every bit of every PE | none missed | none missed | `make ec-test` (unit tb_ec_mul) |
-| E5: synthesis at 400 MHz, slow corner | no failing endpoint | worst +131.5 ps, 150,714 cells, 6 register-file macros | `make ec-synth-met` |
+| E5: synthesis at 400 MHz, slow corner | no failing endpoint | worst +57.6 ps, 150,656 cells, 6 register-file macros | `make ec-synth-met` |
 | sequencing proofs: no issue over a pending write, one write-back per issue, no RELEASE with a detection or an operation outstanding | proved | proved unbounded on a stand-in program; bounded to 17 cycles on the generated table; 11 of 11 cover points | `make ec-formal-ci` |
 | bounded write-back latency on the stand-in program | proved | proved unbounded | `make ec-formal` (live) |
 | planted faults: ten one-line faults and six deliberate test bugs | | 16 of 16 caught | `make mutants` |
