@@ -274,7 +274,8 @@ code   name             cause
                         COEF with bit-reversed order, STORE WIDTH below the bit
                         length of p, WIDTH outside 12 to 32, STOREs over the
                         staging capacity, a LOAD overlapping an earlier STORE
-0x02   SLOT             source slot invalid, of another set, or outside the build
+0x02   SLOT             source slot invalid or of another set, or a source or
+                        destination slot outside the build
 0x03   DOMAIN           source slot of the wrong domain
 0x04   SET_INVALID      the job's parameter set is invalid
 0x05   OPERAND          a loaded coefficient is not below p
