@@ -273,6 +273,8 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 
 # LAYOUT
 # One unit at a time, synthesized alone (make pnr PNR_BUILD=small PNR_UNIT=ond_twiddle).
+# The unit's synthesis reads the layout constraints, so that it works to the
+# port budgets that the layout is judged by.
 # The large build's butterfly array and checker are past 40,000 cells, so they
 # are laid out as one lane and one lane group. Its DMA and scratchpad are past
 # that size too but have no lane or group parameter, and are laid out whole.
@@ -308,8 +310,8 @@ pnr: $(PNR_REGFILE_LEF)
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)/synth
 	@date +%s > $(PNR_DIR)/start_s
-	SYNTH_STAGES_DIR=$(PNR_DIR)/synth/stages $(SYNTH) $(SYNTH_SCRIPT) $(PNR_UNIT) \
-	  rtl/ond_$(PNR_BUILD).f syn/ond_top.sdc $(PNR_DIR)/synth $(ASAP7_PLATFORM) \
+	DESIGN_NAME=$(PNR_UNIT) SYNTH_STAGES_DIR=$(PNR_DIR)/synth/stages $(SYNTH) $(SYNTH_SCRIPT) $(PNR_UNIT) \
+	  rtl/ond_$(PNR_BUILD).f syn/pnr/constraint.sdc $(PNR_DIR)/synth $(ASAP7_PLATFORM) \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \

@@ -264,7 +264,8 @@ endpoint groups lie below 150 ps:
 
 In the run before the ring manager's last change, which touched neither unit,
 they had +176.8 ps and +213.5 ps, an example of the movement described above.
-Both units meet the clock at both corners in their layouts (below).
+In the layouts (below) the lane meets the clock at both corners, and the large
+scratchpad misses setup at WC on paths that start at its input ports.
 
 Layout
 ------
@@ -277,8 +278,51 @@ missing report section, an unparsed line, an unrouted net, a router DRC violatio
 or negative setup or hold slack at either corner. The constraints give separate
 minimum and maximum delays on every port. Setup keeps the 50 ps clock uncertainty,
 and hold takes 25 ps, because the clock tree's measured register-to-register skew
-was 16 to 21 ps. A unit alone sees the port delays of the top at its own ports,
-which is pessimistic for setup and optimistic for hold at the unit borders.
+was 16 to 21 ps.
+
+Port budgets
+~~~~~~~~~~~~
+
+A path from one unit to another is split between the two layouts at a handover
+time h after the clock edge. The driving unit must have the signal at its port by h
+(output delay 2,450 − h ps), and the receiving unit takes it from h + 50 ps (input
+delay), so the two delays of a crossing add up to the period. Each layout also
+subtracts the 50 ps setup uncertainty, which leaves 50 ps for the gates and wires
+of the top between the units. The unit layouts together therefore bound every path
+between units, provided that the top delivers the clock edge to the clock pins of
+all units at the same time.
+
+* Most crossings hand over at 1,200 ps, which gives each side 1,250 ps.
+* The constraint file lists the others, at 450 to 1,950 ps. They were set from the
+  arrival at the driving port and the latest arrival that the receiving unit could
+  take, as a first layout of every unit measured them.
+* A unit that passes a signal through logic from one crossing to the next gets the
+  time between the two handovers. The longest such chain runs from the scratchpad's
+  ``scrub_busy_o`` (575 ps) through the sequencer to the checker's ``log_n_i``
+  (1,275 ps), and through the checker to the twiddle store's check read (1,950 ps).
+* The ports of the engine itself (AXI4-Lite, AXI4 manager, entropy and interrupt)
+  keep the top's 500 ps, and so does every port of the sampler.
+
+Each unit's own synthesis for layout reads the same constraint file. The whole-design
+constraints give the top's 500 ps at the unit ports too, which would leave the
+port paths built for a budget that the layout does not check.
+
+Minimum delays give no hold credit. Inputs may change at the clock edge (0 ps),
+and outputs must hold 25 ps past it (−25 ps), which with the 25 ps hold uncertainty
+allows 50 ps of skew between the clock pins of two units. An input that feeds a
+register directly therefore needs as much delay at the fast corner as the unit's
+own clock tree, and the hold buffers that provide it cost setup time on the port
+paths of the units with the deepest trees.
+
+In the large build the lane and the lane group stand in for the butterfly array and
+the checker. The crossings into the array are checked at the lane's ports, and those
+into the checker only in the small build, where it is laid out whole. The checker's
+own logic around its groups (whose ``in_first_i`` and ``in_log_groups_i`` hand over
+at 450 ps) is likewise laid out in the small build only. The top's own register
+(``lane_poison_q``) and the gates that join unit outputs are in no unit layout.
+
+Units
+~~~~~
 
 The register-file macro leaves a 0.1 µm strip of M4 open beside its pins, under its
 own supply straps, and the router used it and failed with about 2,700 violations in
@@ -289,46 +333,61 @@ with the same pins and size, and a 10 µm halo. The copy is made in the build fo
 The large build's butterfly array and checker are laid out at reduced size: one
 lane (``ond_bfly_lane``) and one lane group of two (``ond_chk_group``). The checker's
 setup, binding, combine and shadow parts are therefore laid out in the small build
-only. The large DMA (53,766 cells after synthesis) and the large scratchpad (47,547)
-are over 40,000 cells and have no lane or group parameter, so they were laid out
-whole.
+only. The large DMA (59,008 cells after its synthesis for layout) and the large
+scratchpad (45,598) are over 40,000 cells and have no lane or group parameter, so
+they are laid out whole.
 
-Measured by ``make pnr-all`` (one unit: ``make pnr PNR_BUILD=<build>
-PNR_UNIT=<module>``) and, for equivalence, ``make equiv-pnr`` (one unit: ``make
-equiv-unit`` with the same settings), on the RTL that the notes below the table
-give for each row. Every row has
-every net routed and no router DRC violation. Slacks are in ps (WC the slow
-corner, BC the fast one), and area includes the macros.
+Measured by the unit targets of ``make pnr-all`` (one unit: ``make pnr
+PNR_BUILD=<build> PNR_UNIT=<module>``) and, for equivalence, ``make equiv-pnr``
+(one unit: ``make equiv-unit`` with the same settings). Every row has every net
+routed and no router DRC violation. Slacks are in ps (WC the slow corner, BC the
+fast one), and area includes the macros.
 
 =====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
 build  unit                cells    macros  area µm²   setup WC  setup BC  hold WC  hold BC  equivalence
 =====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
-small  ``ond_host``         23,497       0    3,272.7    +364.8   +1210.4    +53.4    +10.4  proved  47 s
-small  ``ond_dma``          40,878       6    7,039.7    +304.7   +1057.4    +44.2     +6.6  proved  26 s
-small  ``ond_seq``          30,987       0    4,198.3    +660.7   +1091.1    +35.9     +3.4  proved  21 s
-small  ``ond_param_gen``    10,504       0    1,542.8    +797.3   +1595.3    +44.2     +6.7  proved   7 s
-small  ``ond_scratchpad``   14,714      24    8,400.2    +614.4   +1262.5    +42.9     +6.5  proved   6 s
-small  ``ond_twiddle``       5,941       2    7,524.6    +728.4   +1399.6    +45.4     +6.3  proved   4 s
-small  ``ond_bfly_array``   13,195       0    1,737.3    +513.4   +1267.6    +39.4     +4.0  proved  15 s
-small  ``ond_checker``      46,311       0    6,605.5    +560.0   +1063.4    +36.3     +4.6  proved  41 s
-large  ``ond_host``         23,632       0    3,288.6    +460.2   +1236.0    +54.3    +11.6  proved  36 s
-large  ``ond_dma``          90,550       9   13,898.1    +424.2   +1098.7    +64.7     +9.8  proved  42 s
-large  ``ond_seq``          42,163       0    5,845.7    +537.1   +1048.2    +29.7     +1.2  proved  17 s
-large  ``ond_param_gen``    12,258       0    1,853.7    +359.3   +1424.2    +42.1     +6.0  proved   7 s
-large  ``ond_scratchpad``   74,888      64   26,568.1    +474.9   +1250.4    +42.0     +6.0  proved  31 s
-large  ``ond_twiddle``      11,363       4   14,987.9    +664.4   +1262.4    +41.5     +5.4  proved   6 s
-large  ``ond_bfly_lane``    17,687       0    2,346.6    +488.7   +1238.8    +39.6     +4.4  proved  21 s
-large  ``ond_chk_group``    59,484       0    8,388.3    +542.7   +1062.0    +36.4     +3.8  proved  32 s
+small  ``ond_host``         25,186       0    3,457.5     +22.4    +247.1    +54.8    +10.7  proved   9 s
+small  ``ond_dma``          43,451       6    7,285.3     +10.0    +220.0    +41.9     +5.3  proved  16 s
+small  ``ond_seq``          32,534       0    4,456.6     +30.8    +180.2    +35.5     +2.7  proved  11 s
+small  ``ond_param_gen``    11,195       0    1,600.6    +153.4    +313.7    +44.2     +7.0  proved   4 s
+small  ``ond_scratchpad``   15,190      24    8,446.3     +43.0    +207.5    +41.9     +5.9  proved   4 s
+small  ``ond_twiddle``       6,127       2    7,558.7     +93.9    +256.2    +32.6     +4.3  proved   2 s
+small  ``ond_bfly_array``   13,576       0    1,774.4     +28.5    +667.2    +41.5     +5.0  proved   8 s
+small  ``ond_checker``      49,516       0    6,898.7     +84.5    +215.5    +36.4     +4.7  proved  33 s
+large  ``ond_host``         25,362       0    3,467.0     +68.7    +250.1    +55.8    +10.9  proved   7 s
+large  ``ond_dma``          90,706       9   14,006.3     −34.1    +230.9    +68.7     +7.2  proved  32 s
+large  ``ond_seq``          45,013       0    6,259.3     +67.9    +183.1    +33.6     +2.5  proved  13 s
+large  ``ond_param_gen``    12,909       0    1,924.1    +158.1    +312.1    +41.0     +6.8  proved   6 s
+large  ``ond_scratchpad``   76,804      64   26,776.5     −93.8    +249.0    +40.0     +5.6  proved  21 s
+large  ``ond_twiddle``      11,909       4   15,046.1     +74.1    +245.7    +73.4     +8.6  proved   3 s
+large  ``ond_bfly_lane``    18,299       0    2,416.2    +146.2    +839.0    +35.7     +4.2  proved  14 s
+large  ``ond_chk_group``    60,964       0    8,589.3     +44.1    +395.9    +35.3     +3.9  proved  26 s
 =====  ==================  =======  ======  =========  ========  ========  =======  =======  =============
 
-Every unit of both builds was laid out by one ``make -k -j3 pnr-all`` on the
-final RTL, and each routed unit was proved equal to it by one ``make -k -j3
-equiv-pnr``. The times in the last column are of that run, on a shared machine.
-Each proof runs with ``rst_ni`` low in the first cycle, and every unknown of the
-reference is matched, none taken as don't care. The references of the ring
-manager, sequencer, parameter generator, checker and DMA hold unknowns (the
-unreachable default of a select), and their netlists agree whatever value those
-take.
+Every unit of both builds was laid out again for the port budgets above, with
+``make -k -j2 NUM_CORES=3`` and the sixteen unit targets of ``pnr-all``, and each
+routed unit was then proved equal to its RTL by one ``make -k -j2 equiv-pnr``. The
+times in the last column are of that run, on a shared machine. Each proof runs with
+``rst_ni`` low in the first cycle, and every unknown of the reference is matched,
+none taken as don't care. The references of the ring manager, sequencer,
+parameter generator, checker and DMA hold unknowns (the unreachable default of a
+select), and their netlists agree whatever value those take.
+
+Fourteen units pass. The large DMA and the large scratchpad miss setup at WC by
+34.1 ps and 93.8 ps, every failing endpoint behind an input port:
+
+* DMA: the store data and residue from the lanes (``st_data_i``, ``st_residue_i``,
+  handover 1,500 ps) into the store queue's head register, and ``ld_ready_i``.
+* Scratchpad: ``scrub_valid_i``, ``rd_y_check_i`` (handover 1,200 ps) and the lane
+  write data ``wr0_data_i`` and ``wr1_data_i`` (1,500 ps).
+
+Most of the delay on these paths is hold buffers (28 of the 39 cells on the worst
+DMA path). The two units have the deepest clock trees (up to 270 ps and 365 ps of
+insertion at WC), and an input that may change at the clock edge needs about as
+much delay at BC before its register. Both misses are known issues.
+
+The large twiddle store is repaired to the wider hold margin of the DMA, because
+its write path into a macro missed hold at BC by 4.0 ps at the default margin.
 
 Each proof takes the inner stages of the unit's own synthesis run, the one
 that produced the layout's netlist, as hints. The checker reads these stages
@@ -348,7 +407,7 @@ about 4,700 cells and 640 µm² to the host unit, most of it the XOR trees over 
 The large DMA's settings in ``syn/pnr/config.mk`` (20% utilization, 0.45
 placement density, hold repaired to a 20 ps margin) took three attempts when
 they were set. At 25% and 0.50 it missed hold at BC by 2.8 ps, and at 20% and
-0.45 without the margin by 1.3 ps. With them it passes at the first attempt.
+0.45 without the margin by 1.3 ps. With them it meets hold at both corners.
 
 Each synthesized build is proved equal to its RTL by ``make equiv`` with every
 unknown of the reference matched (small 340 s, large 1,777 s on a shared

@@ -3,7 +3,9 @@ set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Ports: a fifth of the period outside, with a hold margin
+# Ports: a fifth of the period outside. The minimum delays assume 50 ps of
+# outside logic at every port, a hold credit rather than a margin. Synthesis
+# does not time hold, and the layouts set minimum delays of their own.
 set_input_delay -max 500 -clock clk [all_inputs -no_clocks]
 set_input_delay -min 50 -clock clk [all_inputs -no_clocks]
 set_output_delay -max 500 -clock clk [all_outputs]

@@ -42,6 +42,13 @@ export PLACE_DENSITY     = 0.45
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# Hold into the large twiddle store's macro write data ended 4 ps short at the
+# fast corner after routing, repaired to the default margin, so this unit is
+# repaired to the DMA's wider one.
+ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),ond_twiddle-large)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # Macro channels: the register file has all 210 pins on one 33.6 um edge of
 # M4, so the placement halo and the rows and supply straps are kept 10 um
 # and 4 um clear of it for the router to reach them.
