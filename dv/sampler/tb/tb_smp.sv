@@ -16,9 +16,14 @@ module tb_smp #(
   ond_smp_tb_if tb_if (.clk(clk));
 
   // DUT
+  // A netlist is synthesized with the default minimum n and has no parameters
+`ifdef OND_NETLIST
+  ond_smp_top dut (
+`else
   ond_smp_top #(
       .MinLogDim(MinLogDim)
   ) dut (
+`endif
       .clk_i           (clk),
       .rst_ni          (tb_if.rst_n),
       .s_axil_awaddr_i (tb_if.s_axil_awaddr),
