@@ -337,9 +337,11 @@ add of the converter that depends on the shares is an instance of the common
 prefix adder (``ond_prefix_add``), and q and -q are held in a few register
 copies so that no copy drives more than one stage and share. For layout the
 block is synthesized flat and placed and routed whole with the stock OpenROAD
-flow, from the engine's layout config and constraint file (separate minimum
-and maximum delays on every port, slow corner WC and fast corner BC). The
-block has no memory macro. ``make sampler-signoff`` runs every step below in
+flow, from the engine's layout config and constraint file (slow corner WC and
+fast corner BC), which its synthesis for layout reads as well. Every port keeps
+the 500 ps maximum delay of the synthesis constraints, and the minimum delays
+give no hold credit (0 ps on inputs, −25 ps on outputs). The block has no
+memory macro. ``make sampler-signoff`` runs every step below in
 order.
 
 Synthesis, measured by ``make sampler-synth`` (``make sampler-synth-met``
@@ -372,22 +374,23 @@ Recovery and removal are the checks at the asynchronous reset pins.
 =======================================  ============================
 figure                                   value
 =======================================  ============================
-cells                                    40,386
-cell area                                6,354.7 µm²
+cells                                    40,897
+cell area                                6,444.4 µm²
 core area, utilization                   13,056.3 µm², 49 %
-setup slack WC, BC                       +615.9 ps, +1,336.1 ps
-hold slack WC, BC                        +40.9 ps, +4.9 ps
-recovery slack WC, BC                    +1,050.7 ps, +1,529.2 ps
-removal slack WC, BC                     +145.1 ps, +69.0 ps
+setup slack WC, BC                       +424.7 ps, +1,250.2 ps
+hold slack WC, BC                        +40.5 ps, +4.9 ps
+recovery slack WC, BC                    +1,176.9 ps, +1,592.6 ps
+removal slack WC, BC                     +149.3 ps, +47.6 ps
 clock skew (setup, WC)                   71.2 ps
-nets routed                              41,621 of 41,621
+nets routed                              42,132 of 42,132
 router DRC violations                    0
 slew and capacitance violations          0
 =======================================  ============================
 
 The worst setup path after layout runs from ``out_ready_i`` to
-``ERROR_COUNT``, and the worst hold path from the uniform source's
-``limit_low_q`` to ``limit_q`` at BC.
+``ERROR_COUNT``, through the hold buffers that the 0 ps minimum input delay
+needs, and the worst hold path from the uniform source's ``limit_low_q`` to
+``limit_q`` at BC.
 
 Equivalence, measured by ``make sampler-equiv`` against the RTL of
 ``rtl/ond_sampler.f``:
@@ -396,7 +399,7 @@ Equivalence, measured by ``make sampler-equiv`` against the RTL of
 netlist                     make target                result                     unknowns
 ==========================  =========================  =========================  ========
 synthesized, units kept     ``sampler-equiv-synth``    proved equivalent, 35 s    matched
-routed, flat                ``sampler-equiv-pnr``      proved equivalent, 50 s    matched
+routed, flat                ``sampler-equiv-pnr``      proved equivalent, 11 s    matched
 ==========================  =========================  =========================  ========
 
 The reference holds unknown values in one place, the default of the select
@@ -404,9 +407,9 @@ that loads the closing-beat count and tag in ``ond_smp_top``, which no state
 reaches. Both proofs match them like any other value rather than taking them
 as don't care. The routed proof holds ``rst_ni`` low in the first cycle. The
 synthesized proof pairs registers freely from any start state. Both proofs
-were run again with the equivalence script as it now stands, which gives the
-checker the macros as Liberty views, on a layout made again by ``make
-sampler-pnr`` from the same RTL with the figures above.
+were run with the equivalence script as it now stands, which gives the checker
+the macros as Liberty views, and the routed proof is of the layout in the table
+above.
 
 Netlist test, measured by ``make sampler-gls`` (synthesized netlist) and
 ``make sampler-gls-pnr`` (routed netlist). The testbench runs the netlist with
@@ -422,7 +425,9 @@ test               polynomials  output beats  checks                    result
 =================  ===========  ============  ========================  ==============
 
 ``vectors`` is the default test, and ``back_to_back`` runs with
-``SAMPLER_GLS_TEST=back_to_back``.
+``SAMPLER_GLS_TEST=back_to_back``. Both were run on the synthesized netlist
+and on the routed netlist of the layout above. A netlist has no parameters,
+so the testbench sets the block's ``MinLogDim`` only on the RTL.
 
 Not run: timing simulation with extracted delays, a DRC deck beyond the
 router's own check, LVS, and any check that the netlist keeps the two shares
