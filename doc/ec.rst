@@ -87,7 +87,7 @@ Registers
 ========  ===========  ======  ==============  ===============================================
 offset    name         access  reset           fields
 ========  ===========  ======  ==============  ===============================================
-0x000     ID           RO      0x45430100      "EC" and the release, 1.0
+0x000     ID           RO      0x45430101      "EC" and the release, 1.1
 0x004     CTRL         RW      0               0 START (W), 1 ABORT (W), 2 CLEAR (W),
                                                3 RETRY_EN (RW)
 0x008     COMMAND      RW      0               3:0 CURVE, 11:8 OPERATION

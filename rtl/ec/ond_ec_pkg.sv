@@ -407,7 +407,7 @@ package ond_ec_pkg;
   // REGISTER MAP
   localparam int unsigned LiteAddrWidth = 12;
   localparam int unsigned LiteDataWidth = 32;
-  localparam logic [31:0] EcId = 32'h4543_0100;  // "EC", release 1.0
+  localparam logic [31:0] EcId = 32'h4543_0101;  // "EC", release 1.1
 
   localparam logic [LiteAddrWidth-1:0] AddrId = 12'h000;
   localparam logic [LiteAddrWidth-1:0] AddrCtrl = 12'h004;

@@ -14,7 +14,7 @@
 #define OND_EC_IRQ_STATUS         0x01Cu
 #define OND_EC_IRQ_ENABLE         0x020u
 
-#define OND_EC_ID_VALUE           0x45430100u
+#define OND_EC_ID_VALUE           0x45430101u
 
 /* WINDOWS, twelve little-endian words each */
 #define OND_EC_WINDOW_WORDS       12u

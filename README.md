@@ -10,9 +10,9 @@ companion blocks, each usable alone: a first-order masked sampler (see
 [Masked sampler](#masked-sampler)) and a fault-checked elliptic-curve engine
 (see [Elliptic-curve engine](#elliptic-curve-engine)).
 
-This is release 1.1 of the repository. It holds release 1.0 of the lattice
-engine and of the masked sampler, and release 1.0 of the elliptic-curve
-engine, whose ID register reads 0x45430100.
+This is release 1.2 of the repository. It holds release 1.0 of the lattice
+engine and of the masked sampler, and release 1.1 of the elliptic-curve
+engine, whose ID register reads 0x45430101.
 
 ```
         AXI4-Lite                         entropy
@@ -243,15 +243,18 @@ random register and RAM state before reset (`make test`).
 | ring manager proof | bounded to depth 24, passes; 9 of 9 cover points | `make formal` |
 | planted faults (engine rows) | 30 rows: 28 caught, 2 waived as equivalent | `make mutants` |
 | synthesis at 400 MHz, slow corner | no failing endpoint in two runs in a row; worst +205.6 ps (small) and +111.5 ps (large) | `make synth` |
-| layout of every unit, both builds | every net routed, no DRC, setup and hold met at both corners (16 of 16, each at the first attempt) | `make pnr-all` |
+| layout of every unit, both builds, each path between units split between the two layouts, no hold credit at the ports | every net routed and no DRC in 16 of 16; setup and hold met at both corners in 14; the large DMA and large scratchpad miss setup at WC by 34.1 ps and 93.8 ps (see known issues) | `make pnr-all` |
 | each routed unit equal to its RTL | 16 of 16 proved with every unknown of the reference matched, each in under a minute | `make equiv-pnr` |
 | each synthesized build equal to its RTL | proved for both, every unknown of the reference matched | `make equiv` |
 | multiply on each synthesized netlist from unknown values, and one flip of each kind of check copy in it | pass in both builds, control outputs known at the reset release | `make gls flips` |
 
-Every figure above is of the engine's release 1.0 RTL: lint, elab,
-test, coverage, the ring proof and the mutants (one `.ci/run`), two runs of
-`make synth`, `make pnr-all`, `make equiv-pnr`, `make equiv` and `make gls
-flips` all passed on it. The large build's butterfly array and checker are
+Every figure above is of the engine's release 1.0 RTL. Lint, elab, test,
+coverage, the ring proof and the mutants (one `.ci/run`), two runs of `make
+synth`, the unit layouts of `make pnr-all` and `make equiv-pnr` were run on the
+current source, whose engine RTL differs from release 1.0 only in the text of
+the SECDED leaf modules; synthesis gave the same figures as on release 1.0.
+`make equiv` and `make gls flips` passed on release 1.0 and were not run
+again. The large build's butterfly array and checker are
 laid out at reduced size (one lane, one lane group), and its DMA and
 scratchpad, which are over 40,000 cells, are laid out whole.
 The per-unit figures are in `doc/synthesis.rst`, and the verification
@@ -266,7 +269,7 @@ figures in `doc/verification.rst`.
 | S2, masked adder alone: every glitch-extended probe over every sharing and fresh bit of a coefficient, eta 2 and 3 | no probe depends on the secret | none does (98 probe groups at eta 3, 95 at eta 2) | `make sampler-leak-exact` |
 | S2: the same, full run, three configurations of 20,000 traces | 4.5 | no point over 4.5 in both halves (largest 3.57 in both halves; 5.36 in one set) | `make sampler-leak-full` |
 | S3: synthesis at 400 MHz, slow corner | no failing endpoint | worst +191.2 ps | `make sampler-synth-met` |
-| S3: layout of the whole block | routed, no DRC, no negative slack | 41,621 nets routed, 0 DRC; setup +615.9 ps (WC), hold +4.9 ps (BC) | `make sampler-pnr` |
+| S3: layout of the whole block | routed, no DRC, no negative slack | 42,132 nets routed, 0 DRC; setup +424.7 ps (WC), hold +4.9 ps (BC), with no hold credit at the ports | `make sampler-pnr` |
 | S3: synthesized and routed netlists equal to the RTL | proved | both proved, every unknown matched | `make sampler-equiv` |
 | S3: a top-level test on the synthesized and routed netlists from unknown values | pass | vectors passes on both, control outputs known | `make sampler-gls sampler-gls-pnr` |
 | each output share alone uniform mod q, chi-square at 0.001 | 39.25 (q = 17), 144.57 (q = 97) | 16.16 and 17.17 (q = 17), 76.18 and 82.25 (q = 97) | `make sampler-test` (share_stats) |
@@ -296,7 +299,7 @@ to the rise of `irq_o`, with entropy valid in every cycle.
 | multiplier latency alone, s = 8 and 12 | 90, 130 | 85 to 88, 123 to 126 | `make ec-test` (unit tb_ec_mul) |
 | multiplier issue interval with four products in flight, s = 8 and 12 | 16, 24 | 16, 24 | `make ec-test` (unit tb_ec_mul) |
 | multiplier quotient digit and a_i flips, every bit of every PE | none missed | none missed | `make ec-test` (unit tb_ec_mul) |
-| E5: synthesis at 400 MHz, slow corner | no failing endpoint | worst +57.6 ps, 150,656 cells, 6 register-file macros | `make ec-synth-met` |
+| E5: synthesis at 400 MHz, slow corner | no failing endpoint | worst +66.3 ps, 150,724 cells, 6 register-file macros | `make ec-synth-met` |
 | sequencing proofs: no issue over a pending write, one write-back per issue, no RELEASE with a detection or an operation outstanding | proved | proved unbounded on a stand-in program; bounded to 17 cycles on the generated table; 11 of 11 cover points | `make ec-formal-ci` |
 | bounded write-back latency on the stand-in program | proved | proved unbounded | `make ec-formal` (live) |
 | planted faults: ten one-line faults and six deliberate test bugs | | 16 of 16 caught | `make mutants` |
@@ -318,10 +321,7 @@ not run again.
 test, coverage, proof and mutant figures above again. That is over the half
 hour that CI aims at: the elliptic-curve engine's tests add about 90
 simulator runs, and its coverage and full campaign already run outside CI.
-After lint and elaboration the checks run side by side. The lattice engine's
-synthesis, layout, equivalence and netlist figures are of release 1.0 and
-were not run again; since then only the SECDED leaf modules changed, to take
-their sizes from a package of their own, with the same functions.
+After lint and elaboration the checks run side by side.
 
 ## Known issues
 
@@ -358,6 +358,18 @@ their sizes from a package of their own, with the same functions.
   shows for every probe, and the full leakage run on the mutant finds none
   either. The refresh is kept as a margin, and `doc/sampler.rst` gives the
   reasoning.
+- Lattice engine layout: each path between two units is split between their
+  layouts at a handover time, so the layouts together bound it, and minimum
+  port delays give no hold credit (`syn/pnr/constraint.sdc`). With these
+  budgets the large DMA misses setup at WC by 34.1 ps and the large
+  scratchpad by 93.8 ps after two attempts (`make pnr-all`). Every failing
+  path starts at an input port, and most of its delay is hold buffers that
+  the 0 ps minimum input delay needs against these units' deep clock trees.
+  The split holds only if the top delivers the clock edge to every unit's
+  clock pin at the same time and its own gates and wires between units take
+  at most 50 ps; the top's own register and gates are in no layout, and in
+  the large build the crossings into the checker are checked only in the
+  small build's layout.
 - Masked sampler layout: hold at the fast corner is +4.9 ps with 71 ps of
   clock skew, against the 25 ps hold uncertainty that the engine's units
   justify (`make sampler-pnr`).
