@@ -313,14 +313,14 @@ against Python integers, and every CHECK of the table is shown to end an
 operation (`make ec-test`, through `ec-prog`). Every top-level test also
 passes from a random register and RAM state before reset. The full campaign
 was run on the RTL of commit 9ccae32. The sequencer's row selects, the
-register file's assertions and the cover points changed after it, and it was
-not run again.
+register file's assertions, the cover points and the register unit's BUSY
+changed after it, and it was not run again. The coverage figures are of the
+RTL before the register unit's BUSY change, and were not run again either.
 
-`.ci/run` on a fresh clone of commit d02b8de with an empty HOME passed in
-41.6 minutes on 8 cores, with all three blocks, and gave the lattice engine's
-test, coverage, proof and mutant figures above again. That is over the half
-hour that CI aims at: the elliptic-curve engine's tests add about 90
-simulator runs, and its coverage and full campaign already run outside CI.
+`.ci/run` on a fresh clone of commit ac47393 with an empty HOME passed in
+25.4 minutes on 8 cores, with all three blocks and nothing else running, and
+gave the lattice engine's test, coverage, proof and mutant figures above
+again. The elliptic-curve engine's coverage and full campaign run outside CI.
 After lint and elaboration the checks run side by side.
 
 ## Known issues
