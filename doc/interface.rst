@@ -90,7 +90,7 @@ offset      name              access  reset        fields
 0x044       FAULT_COUNT       RO      0            attempts ended by a detector
 0x048       ECC_COUNT         RO      0            single ECC errors corrected
 0x04C       IDLE_FAULT_COUNT  RO      0            detections charged to no job, saturating (see Progress and faults outside a job)
-0x050-05C   FATAL_RECORD0-3   RO      0            the record whose write failed, words 0 to 3
+0x050-05C   FATAL_RECORD0-3   RO      0            the first record whose write failed, words 0 to 3 (see Rings)
 0x060       WATCHDOG          RW      0x400        [15:0] LIMIT: cycles without progress before the progress detector fires
 0x100+32r   RING_BASE_LO      RW      0            ring r base, bits 31:7 (bits 6:0 read 0)
 0x104+32r   RING_BASE_HI      RW      0            ring r base, bits 63:32
@@ -155,8 +155,10 @@ Where requests meet, the outcome is as follows.
 - A ring with ``RETRY`` set needs at least two completion entries, so with
   ``CPL_SIZE`` = 0 it never starts a job.
 - After FATAL no new job starts until ``CTRL.CLEAR_FATAL``. The records of jobs
-  already running are still written, and ``FATAL_RECORD0-3`` keep the first
-  record whose write failed.
+  already running are still written. ``FATAL_RECORD0-3`` hold the first
+  record whose write failed since FATAL was last cleared, and a later failure
+  does not replace it while FATAL is set. ``CLEAR_FATAL`` does not zero them.
+  A ``CLEAR_FATAL`` in the same cycle as a failed record write is ignored.
 
 Descriptor
 ----------
@@ -239,7 +241,8 @@ a PARAM mixed with other commands, the job's SET against the ring's mask, the
 job's set valid, then each command in order (its fields, its slots within the
 build, its slots and a PARAM's SET against the ring's mask), then staging
 capacity and overlap in command order. The job's SET is not checked in a job
-that holds a PARAM.
+that holds a PARAM. The two checks of the job's SET belong to no command, so
+a PERMISSION or SET_INVALID that they raise reports COMMAND 0.
 
 Each slot has a tag (valid, domain, set). A command that reads an invalid
 slot or a slot of another set ends the job with a slot error; reading a slot
@@ -260,8 +263,8 @@ word   bits    field
 0      18      ATTEMPT, 0 first, 1 retry
 1      15:0    INDEX, the descriptor index in its ring
 1      31:16   TAG, from the header
-2      7:0     slots invalidated and scrubbed
-2      9:8     parameter sets invalidated
+2      7:0     slots invalidated (destinations and slots with a double ECC error)
+2      9:8     parameter sets invalidated (sets whose PARAM the job started, and sets with a double ECC error)
 2      31:16   single ECC errors corrected during the job, up to its first error
 3      31:0    clock cycles from the job's start to its end
 =====  ======  ==================================================================
@@ -305,7 +308,10 @@ code   detector
 
 A job that ends in any error invalidates and zeroes every slot within the
 build and the ring's mask that it names as a destination before the next job
-starts, so a half-written slot is never read as valid. A ring with
+starts, so a half-written slot is never read as valid. Every slot in which the
+scratchpad found a double ECC error up to the job's first error is invalidated
+as well, but it is zeroed only if it is also a destination. Word 2 of the
+record lists both kinds, and a success record lists none. A ring with
 ``HALT_ON_ERROR`` halts after any error record. A job that ended with FAULT
 before its commit started is run once more, with a new secret, if its ring has
 ``RETRY`` set and the fault did not damage a resident source or a parameter
