@@ -638,12 +638,12 @@ $(foreach test,$(SMP_TESTS),$(eval $(call smp_test_rule,$(test),$(SMP_TB),tb_smp
 $(eval $(call smp_test_rule,reduced_n,$(SMP_REDUCED_TB),tb_smp_reduced))
 
 # The converter's bench logs beside the block's tests and starts from the
-# block's seed. The mask generator, uniform source and register benches log
-# under the engine's test folder, where the mutant runs read them, and start
-# from seed ember.
+# block's seed. The mask generator, uniform source, register and masked adder
+# benches log under the engine's test folder, where the mutant runs read them,
+# and start from seed ember.
 $(eval $(call smp_unit_rule,adder_b2a,tb_smp_adder_b2a,ond_smp_b2a,\
   $(SMP_TEST_DIR)/unit_tb_smp_adder_b2a,$(smp_start_name),$(smp_start_seed)))
-$(foreach unit,prng uniform regs,\
+$(foreach unit,prng uniform regs popcount,\
   $(eval $(call smp_unit_rule,$(unit),tb_$(unit),ond_smp_$(unit),$(TEST_DIR)/sampler/unit_$(unit),ember,4711)))
 
 .PHONY: sampler-test sampler-unit sampler-vectors sampler-coverage
