@@ -381,7 +381,13 @@ GLS_CELLS     = $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_T
 
 netlist: equiv gls flips
 
-$(SYNTH_DIR)/%/ond_top.v $(SYNTH_DIR)/%/registers.tsv $(SYNTH_DIR)/%/stages/hints.lec:
+# The netlists stay after a run, so that a later check reuses them, and are
+# made again when the RTL changes.
+NETLIST_RTL := $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh)
+.SECONDARY: $(foreach build,$(BUILDS),$(SYNTH_DIR)/$(build)/ond_top.v $(SYNTH_DIR)/$(build)/registers.tsv \
+  $(NETLIST_DIR)/$(build)/ond_top.v $(NETLIST_DIR)/$(build)/flip_sites.svh)
+
+$(SYNTH_DIR)/%/ond_top.v $(SYNTH_DIR)/%/registers.tsv $(SYNTH_DIR)/%/stages/hints.lec: $(NETLIST_RTL)
 	@mkdir -p $(SYNTH_DIR)/$*
 	$(EQUIV_SYNTH) $(SYNTH_DIR)/$*/stages ond_top rtl/ond_$*.f syn/ond_top.sdc \
 	  $(SYNTH_DIR)/$* $(ASAP7_PLATFORM) $(SYNTH_UNITS) > $(SYNTH_DIR)/$*/synth.log 2>&1 \
