@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Usage: equiv.sh MODE FOLDER TOP NETLIST STAGES PLATFORM_DIR BUDGET_S FILE_LIST...
-#   MODE unit:  a routed unit, reset applied
+#   MODE unit:  a unit's netlist, routed or synthesized alone, reset applied
 #   MODE whole: a synthesized build, hierarchy kept
+# A file list is taken from the current folder unless its path is absolute.
 set -euo pipefail
 
 mode=$1
@@ -57,7 +58,8 @@ macros=("$lib_dir/fakeregfile_128x64.lib" "$lib_dir/fakeram7_2048x39.lib")
 ref_options=()
 list_options=()
 for list in "${file_lists[@]}"; do
-  list_options+=(-F "$repo/$list")
+  [[ $list == /* ]] || list=$repo/$list
+  list_options+=(-F "$list")
 done
 for lib in "${macros[@]}"; do
   ref_options+=(--lib "$lib")
@@ -116,13 +118,17 @@ $hints
 EOF
 
 # CHECK
-# Only exit 0 is a proof. Exit 2 is no answer within the budget.
+# Only exit 0 with a report that says equivalent is a proof. Exit 2 is no
+# answer within the budget.
 start=$(date +%s)
 status=0
 (cd "$folder" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
 seconds=$(($(date +%s) - start))
 verdict=$(grep -m1 -o '"verdict": *"[A-Z_-]*"' "$folder/report.json" 2>/dev/null || echo "no report")
 hint_use=$(grep -m1 -o '"hints": *"[^"]*"' "$folder/report.json" 2>/dev/null || echo "no hints")
+if [[ $status -eq 0 && $verdict != *'"EQUIVALENT"' ]]; then
+  status=1
+fi
 if [[ $status -eq 0 ]]; then
   echo "PASS equiv $mode $top: netlist equal to the RTL, $verdict, golden_x $golden_x, $hint_use ($seconds s)" \
     | tee "$folder/result.txt"

@@ -25,7 +25,7 @@ EQUIV        := eqcheck
 EQUIV_SCRIPT := tools/equiv.sh
 
 # Every tool the checks call must be present, or the run fails
-FLOW_TOOLS := poppy gatesyn verilator verilator_coverage slang sby yosys
+FLOW_TOOLS := poppy gatesyn eqcheck verilator verilator_coverage slang sby yosys
 
 .PHONY: tools-present
 tools-present:
