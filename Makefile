@@ -355,7 +355,43 @@ $(EQUIV_RUNS): equiv-%:
 # MUTANTS
 # Planted one-line faults, each applied to a copy of the tree (dv/mutants)
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --work $(BUILD_DIR)/mutants
+
+# Proof of a row that survives its test, run in the row's copy
+# (make mutant-proof MUTANT_PROOF="large ond_scratchpad" MUTANT_ORIGINAL=<tree>).
+# Each named top is synthesized from the copy's RTL with the build's package
+# and proved equal, from one reset cycle on and with every unknown matched, to
+# the reference written from the original tree's RTL. Synthesis leaves
+# assertions and other simulation-only code out, so the proof covers the
+# hardware alone, and a fault that only an assertion sees is equivalent there.
+# The copy's netlist is not checked against the copy's RTL, because make equiv
+# already covers synthesis of the tree. Logic outside the named tops is not
+# compared, so the tops must hold every instance of the changed module.
+MUTANT_PROOF_DIR     := $(BUILD_DIR)/mutant_proof
+MUTANT_LISTS_large   := rtl/ond_large.f rtl/ond_macros.f
+MUTANT_LISTS_small   := rtl/ond_small.f rtl/ond_macros.f
+MUTANT_LISTS_sampler := rtl/ond_sampler.f
+MUTANT_LISTS_ec      := rtl/ond_ec.f rtl/ond_macros.f
+mutant_build := $(firstword $(MUTANT_PROOF))
+mutant_lists := $(MUTANT_LISTS_$(mutant_build))
+mutant_tops  := $(wordlist 2,$(words $(MUTANT_PROOF)),$(MUTANT_PROOF))
+
+.PHONY: mutant-proof
+mutant-proof: $(addprefix mutant-proof-,$(mutant_tops))
+	@test -n "$(mutant_tops)" || { echo "no top to prove in MUTANT_PROOF=\"$(MUTANT_PROOF)\""; exit 1; }
+
+mutant-proof-%:
+	@test -n "$(mutant_lists)" || { echo "no file list for build \"$(mutant_build)\""; exit 1; }
+	@test -f "$(MUTANT_ORIGINAL)/$(firstword $(mutant_lists))" \
+	  || { echo "no original tree in MUTANT_ORIGINAL=\"$(MUTANT_ORIGINAL)\""; exit 1; }
+	@rm -rf $(MUTANT_PROOF_DIR)/$*
+	@mkdir -p $(MUTANT_PROOF_DIR)/$*
+	$(EQUIV_SYNTH) $(MUTANT_PROOF_DIR)/$*/stages $* $(firstword $(mutant_lists)) syn/ond_top.sdc \
+	  $(MUTANT_PROOF_DIR)/$* $(ASAP7_PLATFORM) > $(MUTANT_PROOF_DIR)/$*/synth.log 2>&1 \
+	  || { tail -20 $(MUTANT_PROOF_DIR)/$*/synth.log; exit 1; }
+	EQUIV_MATCH_X=1 $(EQUIV_SCRIPT) unit $(MUTANT_PROOF_DIR)/$*/equiv $* $(MUTANT_PROOF_DIR)/$*/$*.v \
+	  $(MUTANT_PROOF_DIR)/$*/stages $(ASAP7_PLATFORM) $(MUTANT_PROOF_BUDGET_S) \
+	  $(abspath $(addprefix $(MUTANT_ORIGINAL)/,$(mutant_lists)))
 
 # FORMAL
 # Bounded proof of the ring manager (depth in ring.sby) and its cover points

@@ -56,7 +56,7 @@ EC_UNITS = {
 }
 BLOCKS = {"engine": UNITS, "sampler": SAMPLER_UNITS, "ec": EC_UNITS}
 
-# Fixed operator list, tried in this order of preference after a shuffle
+# Fixed operator list, tried in an order shuffled for each line
 OPERATORS = [
     ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
     ("ne_to_eq", r"!=(?!=)", "=="),
