@@ -402,11 +402,12 @@ plan was changed for each finding. Test names here are sampler tests
        coefficient, with a refresh before that gadget.
      - target_s1 (S1 with the reseed in every polynomial), share_stats. Two
        instances on one IV (M36) are caught by ``make sampler-leak`` at
-       q = 17. The refresh removed (M39) is not caught and stays a known
-       survivor, because it opens no first-order leak. The sum gadget's own
-       fresh bit already makes the sharing of g independent of the other
-       input, which ``make sampler-leak-exact`` confirms for every probe of
-       the adder. The refresh is kept as a margin.
+       q = 17. The refresh removed (M39) opens no first-order leak, so the
+       leakage test misses it. The sum gadget's own fresh bit already makes
+       the sharing of g independent of the other input, which ``make
+       sampler-leak-exact`` confirms for every probe of the adder. The
+       adder's unit bench (popcount) catches M39, because the refresh bit
+       then reaches no output share. The refresh is kept as a margin.
    * - M3
      - q is changed from 17 to 3,329 between polynomials. The FIFOs still hold
        values below 17, so share 1 lies in a narrow window and share 0 tracks

@@ -832,7 +832,9 @@ whole passage, and no run used n above 256.
 
 Masking bugs are planted in copies of the RTL by the mutant script (rows M35
 to M40 of ``dv/mutants/table.tsv``) and run through ``make sampler-leak``,
-which stops at the first configuration that finds a leak:
+which stops at the first configuration that finds a leak. M39 also names the
+adder's unit bench (``sampler_unit_popcount``), which runs when the leakage
+test does not catch it.
 
 ====  ==================================================  ===============================================
 row   bug                                                 largest abs(t) of the short run (both halves)
@@ -845,7 +847,7 @@ M37   a gadget without its share-0 cross-domain register  caught at q = 3,329 by
                                                           (40.1), tuples 11.0 (7.8)
 M38   z not registered before it meets b0                 caught at q = 3,329 by (b) only: pairs 77.3
                                                           (54.0), tuples 25.5 (17.5)
-M39   the refresh before the third-level gadget removed   not caught: 3.1 at most in both configurations,
+M39   the refresh before the third-level gadget removed   no leak: 3.1 at most in both configurations,
                                                           and no exact-check group depends on the secret
 M40   z written into the share-1 register of a lane       caught at q = 3,329 by the low-bit tuples only:
                                                           17.7 (12.3)
@@ -866,14 +868,14 @@ pairs of ``low_s0_q`` and ``twice_s0_q``, which is why the short run has its
 second configuration. The full run's q = 17 configuration, run by hand on
 the mutant, gave abs(t) 26.0 in both halves on the same pair.
 
-M39 opens no first-order leak, so no first-order test can catch it. Without
-the refresh, the shares of g = s_a s_b are s_a0 s_b ^ f and s_a1 s_b ^ f,
-where f is the sum gadget's own fresh bit and no other gadget uses it. A
-probe that holds one share of g therefore sees it uniform and independent of
-its other members, since the carry bits arrive under their own fresh bits or
-in share 0 only. The output of a first-order DOM gadget is already a fresh
-sharing, and the refresh adds nothing at first order. We checked this in
-three ways:
+M39 opens no first-order leak, so no first-order leakage test can catch it.
+Without the refresh, the shares of g = s_a s_b are s_a0 s_b ^ f and
+s_a1 s_b ^ f, where f is the sum gadget's own fresh bit and no other gadget
+uses it. A probe that holds one share of g therefore sees it uniform and
+independent of its other members, since the carry bits arrive under their own
+fresh bits or in share 0 only. The output of a first-order DOM gadget is
+already a fresh sharing, and the refresh adds nothing at first order. We
+checked this in three ways:
 
 * the exact check of the adder on the mutant, at eta 2 and 3, finds no probe
   group that depends on the secret (96 and 93 groups of 79 probes);
@@ -884,8 +886,12 @@ three ways:
   is 3.57 (probe bit pairs at q = 3,329), and 5.36 in one set.
 
 We keep the refresh as a margin, because it keeps g masked if the sum
-gadget's fresh bit is ever reused, and at higher order. M39 stays in the
-known-issues list of the mutants with this reason.
+gadget's fresh bit is ever reused, and at higher order. M39 is caught instead
+by the adder's unit bench (``sampler_unit_popcount``), which checks that every
+fresh bit reaches the adder's output shares. With M39 the refresh bit
+changed the sharing in none of 740 trials, so the bench fails (``make
+mutants``). The same check, run by hand on M35, fails on its unused bit and on
+the reused one, whose two effects cancel.
 
 Verification
 ------------
@@ -972,6 +978,11 @@ unit adder_b2a             ``ond_smp_popcount`` and ``ond_smp_b2a`` together: ev
                            flushes and zero beats, for q of 17, 19, 3,329, 8,380,417,
                            2^30 + 1, 2^31 - 1 and four random q; empty stages hold
                            zero shares
+unit popcount              the adder and converter as two copies on the same inputs,
+                           one fresh bit or mask changed in one copy: the value never
+                           changes, and every fresh bit and mask changes the output
+                           sharing in some trial; the sum, its encoding and the latency
+                           under random traffic, flushes, holds and reset
 unit prng                  ``ond_smp_prng`` against the Python Trivium model and the
                            published eSTREAM vector: reseeds that wait for all five
                            seed words, a reseed during warm-up, clear, and reset in

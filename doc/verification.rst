@@ -529,13 +529,139 @@ the detection to the next job's start in both builds.
 Planted faults
 --------------
 
-``make mutants`` applies each of the 30 rows of ``dv/mutants/table.tsv`` to a
-copy of the tree and runs the test named in the row. Twenty-eight are caught. M13 and M18
-survive and are waived as equivalent in ``dv/mutants/waived.txt``. Four rows
-(M08, M10, M25 and M28) left the table because the RTL lines they changed are
-gone, and a second draw added M31 to M34. M16 is killed by fault_store_flag
-and M26 by the sequencer's assertion that a verify pass is only marked inside
-a job.
+A planted fault changes one line of the RTL, or a few lines for some masking
+bugs of the sampler, and is kept as a row of ``dv/mutants/table.tsv`` with its
+unit, file, line, kind, old text, new text and the test that must fail on it.
+``make mutants`` applies each row to a copy of the tree, never to the product,
+and runs the row's test (the engine's rows in the large build). A row may name
+further tests, which run in order while the row survives. The runner prints a
+verdict for every row and the counts of each block. A row is killed when its
+test fails at run time, by a failed check, a failed assertion or the
+testbench's cycle watchdog. A build error or a wall-clock time-out fails the
+run and is not a kill. A unit's rows join continuous integration in the
+landing where its own tests first pass (``dv/mutants/enabled.txt``), and every
+unit is listed now.
+
+We keep the table by these rules:
+
+* ``draw.py`` draws lines with shuf from each unit's sources, half of them in
+  control logic, and takes each line's fault from a fixed list of operators,
+  tried in an order shuffled for each line. Lines inside assertion and cover
+  macros are not drawn.
+* The table was committed before any run. A row leaves it only if it no
+  longer builds or its line is gone, and later draws only add rows, numbered
+  after the highest one.
+* A row whose line moves keeps its fault and follows its text. The runner
+  finds the text within 40 lines of the row's line number.
+* A survivor gets a new test, or a proof by the equivalence checker, run
+  inside ``make mutants``, that the mutated copy equals the RTL. An undecided
+  proof is a failure.
+
+=================  ==========  ========================================  =====================================
+block              rows        origin                                    tests
+=================  ==========  ========================================  =====================================
+engine             M01 to M34  30 lines drawn first and 4 later, 15 of   unit testbenches, top-level tests
+                               the rows in control logic
+sampler            M35 to M40  masking bugs written by hand              ``make sampler-leak``
+sampler            M41 to M50  one draw of 10 lines                      top-level tests, uniform source bench
+elliptic curve     M51 to M60  one draw of 10 lines, one from each unit  top-level tests, multiplier bench
+                               first
+elliptic curve     M61 to M66  written by hand, each defeating one       fault tests
+                               check (M62 and M66 in the program table)
+=================  ==========  ========================================  =====================================
+
+Running ``draw.py`` with its default seed name (``first-draw``) on the RTL of
+the first draw gives the same 30 rows again. The seed names of the later
+draws were not recorded.
+
+Results
+~~~~~~~
+
+==============  ====  ==================================================  ==================  ======
+block           rows  killed by a test                                    proved equivalent   waived
+==============  ====  ==================================================  ==================  ======
+engine          30    28                                                  M13, M18            none
+sampler         16    15 (M39 by the masked adder bench)                  M48                 none
+elliptic curve  16    15 (M55 by result_words, M57 by fault_watchdog)     M56                 none
+==============  ====  ==================================================  ==================  ======
+
+``make mutants`` runs the whole table and prints these counts, and no row is
+listed as a known survivor. Of the figures, those of M35 to M38 and M40 come
+from the leakage test, the rest from one run of every other row on this RTL.
+
+A row that survives all its tests and is listed in ``dv/mutants/proved.txt``
+is proved in its copy by ``make mutant-proof``. Each top named for the row is
+synthesized from the copy and proved equal, from one reset cycle on and with
+every unknown matched, to the RTL of the tree. Synthesis leaves assertions
+out, so the proof is of the hardware, and the named tops must hold every
+instance of the changed module. An undecided proof or one over its budget
+(600 s a top) fails the row.
+
+======  =====================================================  ============================  ========
+row     fault                                                  tops proved                   time
+======  =====================================================  ============================  ========
+M13     the part-select of ``valid_q`` in the Montgomery       large ``ond_bfly_array`` and  273 s
+        multiplier widened past its top, which the             ``ond_checker``, which hold
+        assignment cuts back to the same bits                  every instance
+M18     ``rd_conflict`` never set in the scratchpad, which     large ``ond_scratchpad``      82 s
+        only the ``ReadBankConflict`` assertion reads
+M48     two more entries of the sampler's ``out_s1_q``,        ``ond_smp_top``               32 s
+        written only with zero and never read
+M56     the part-select of ``candidate_q`` in the entropy      ``ond_ec_rng``                9 s
+        unit widened, cut back to one row on assignment
+======  =====================================================  ============================  ========
+
+The same step reports a difference where there is one. On M34 (scratchpad)
+and M31 (butterfly) it gives not equivalent, on M49 (sampler top) it reaches
+its budget undecided, and on M56's line shifted down by one word it gives not
+equivalent in 10 s. M13, M18 and M48 were waived on these arguments alone
+before, and M56 was counted as killed, which it never was.
+
+The runner had taken the word watchdog anywhere in a test's log as a kill.
+Every elliptic-curve log prints the cover bin ``CauseWatchdog``, so M55, M56
+and M57 passed their tests and were counted as killed, and the elliptic-curve
+figure of 16 of 16 caught was wrong. A kill now needs a failed check, a
+failed assertion or the testbench's cycle watchdog, each of which prints its
+message and the time of the failure. Every engine and sampler row that was
+counted as killed before is killed again under this rule. M55 (the register
+file's high-residue write taken for the other modes) now also runs
+result_words, and M57 (progress only when an issue and a write-back meet)
+also runs fault_watchdog, both of which fail on it.
+
+M39 removes the refresh before the sampler adder's weight-2 carry gadget. It
+opens no first-order leak, so the leakage test cannot catch it, as the notes
+on the masked sampler's leakage show. Its row now runs the adder's unit bench
+(``sampler_unit_popcount``) after the leakage test. The bench runs two copies
+of the adder and converter on the same inputs, flips one fresh bit or mask in
+one copy, and checks that the value never changes and that every fresh bit and
+mask changes the output sharing in some trial. With M39 the refresh bit
+reaches neither share (0 of 740 trials), and the bench fails. Applied by hand
+in a copy, M35 fails it as well, on its unused bit and on the reused one,
+whose two effects cancel.
+
+Changes to the table
+~~~~~~~~~~~~~~~~~~~~
+
+* M08, M10, M25 and M28 left the table when their lines were gone. Each was
+  killed until then, so no survivor was dropped and no row had to come back.
+  The second draw then added M31 to M34.
+* M38's old and new text were rewritten twice to follow the converter's
+  lines, once for its modulus copies and once for its shared adders. Its
+  fault, z used before its register, did not change. No other row's text
+  changed, and moved rows changed only their line number.
+* Retargeted rows keep their fault and name another test. M16 runs
+  fault_store_flag, a new test that flips one address generator's store
+  flag. M33 runs resident_ops, with a new assertion that a verify pass writes
+  nothing. M41 to M43 and M45 to M50 moved from the sampler's smoke test or
+  its register bench to its top-level tests.
+* Rows with a second test keep their first one: M39 adds
+  ``sampler_unit_popcount`` after the leakage test, M55 adds result_words and
+  M57 adds fault_watchdog after ops_x25519_ecdh.
+* Survivors killed later: M16 and M33 as above, M26 by the sequencer's
+  assertion that a verify pass is only marked inside a job, M36 by the short
+  leakage run's q = 17 configuration, M43 by the check in reset_traffic that
+  no first beat is taken before the FIFOs fill, and M47 by the adder's
+  assertions that an empty stage holds zero shares.
 
 Netlist checks
 --------------

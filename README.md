@@ -175,7 +175,8 @@ make test        # unit and top-level tests of all three blocks, also from a
                  # random start state, and the targets
 make formal      # bounded proof of the ring manager and its cover points
 make coverage    # line, branch and cover-point coverage of the engine's tests
-make mutants     # planted faults against the tests that should catch them
+make mutants     # planted faults against the tests that should catch them, and
+                 # equivalence proofs of the rows that no test can catch
 make synth       # synthesis of both builds at 400 MHz, slow corner, failing on
                  # negative slack (release check)
 make pnr-all     # layout of every unit of both builds (release check)
@@ -241,7 +242,7 @@ random register and RAM state before reset (`make test`).
 |---|---|---|
 | line and branch coverage, both builds merged | 98.6% of lines, 98.2% of branches, 25 of 25 cover-point bins | `make coverage` |
 | ring manager proof | bounded to depth 24, passes; 9 of 9 cover points | `make formal` |
-| planted faults (engine rows) | 30 rows: 28 caught, 2 waived as equivalent | `make mutants` |
+| planted faults (engine rows) | 30 rows: 28 caught by their tests, 2 (M13, M18) proved equivalent, none waived | `make mutants` |
 | synthesis at 400 MHz, slow corner | no failing endpoint in two runs in a row; worst +205.6 ps (small) and +111.5 ps (large) | `make synth` |
 | layout of every unit, both builds, each path between units split between the two layouts, no hold credit at the ports | every net routed and no DRC in 16 of 16; setup and hold met at both corners in 14; the large DMA and large scratchpad miss setup at WC by 34.1 ps and 93.8 ps (see known issues) | `make pnr-all` |
 | each routed unit equal to its RTL | 16 of 16 proved with every unknown of the reference matched, each in under a minute | `make equiv-pnr` |
@@ -250,11 +251,10 @@ random register and RAM state before reset (`make test`).
 
 Every figure above is of the engine's release 1.0 RTL. Lint, elab, test,
 coverage, the ring proof and the mutants (one `.ci/run`), two runs of `make
-synth`, the unit layouts of `make pnr-all` and `make equiv-pnr` were run on the
-current source, whose engine RTL differs from release 1.0 only in the text of
-the SECDED leaf modules; synthesis gave the same figures as on release 1.0.
-`make equiv` and `make gls flips` passed on release 1.0 and were not run
-again. The large build's butterfly array and checker are
+synth`, the unit layouts of `make pnr-all`, `make equiv-pnr`, `make equiv` and
+`make gls flips` were run on the current source, whose engine RTL differs from
+release 1.0 only in the text of the SECDED leaf modules; synthesis gave the
+same figures as on release 1.0. The large build's butterfly array and checker are
 laid out at reduced size (one lane, one lane group), and its DMA and
 scratchpad, which are over 40,000 cells, are laid out whole.
 The per-unit figures are in `doc/synthesis.rst`, and the verification
@@ -276,7 +276,7 @@ figures in `doc/verification.rst`.
 | line and branch coverage of the sampler | 90% | 99.3% of lines, 98.6% of branches, 19 of 19 cover-point bins | `make sampler-coverage` |
 | output stream proof at n = 4, randomness valids free | bounded | passes to depth 34 (the five count and order properties) and 28 (all nine); beat n of the first polynomial at step 27, ABORT with two polynomials open at step 17 | `make sampler-formal` |
 | the five count and order properties of that proof, traces of any length | proved | proved, 1,219 s of CPU | `make sampler-formal-unbounded` |
-| planted faults: ten one-line faults and six deliberate masking bugs | | ten one-line faults: 9 caught, 1 waived as equivalent; masking bugs: 5 caught by `make sampler-leak` on this RTL (M36 by its q = 17 configuration), 1 (M39) not caught, as it opens no first-order leak (see known issues) | `make mutants` |
+| planted faults: ten one-line faults and six deliberate masking bugs | | ten one-line faults: 9 caught, 1 (M48) proved equivalent; masking bugs: 5 caught by `make sampler-leak` (M36 by its q = 17 configuration), and M39, which opens no first-order leak, caught by the masked adder's unit bench; none waived | `make mutants` |
 
 The sampler's tests reproduce the Python SHAKE256 vectors for every n, eta
 and q above, and all-zero and all-one streams (`make sampler-test`, vectors).
@@ -302,7 +302,7 @@ to the rise of `irq_o`, with entropy valid in every cycle.
 | E5: synthesis at 400 MHz, slow corner | no failing endpoint | worst +66.3 ps, 150,724 cells, 6 register-file macros | `make ec-synth-met` |
 | sequencing proofs: no issue over a pending write, one write-back per issue, no RELEASE with a detection or an operation outstanding | proved | proved unbounded on a stand-in program; bounded to 17 cycles on the generated table; 11 of 11 cover points | `make ec-formal-ci` |
 | bounded write-back latency on the stand-in program | proved | proved unbounded | `make ec-formal` (live) |
-| planted faults: ten one-line faults and six deliberate test bugs | | 16 of 16 caught | `make mutants` |
+| planted faults: ten one-line faults and six deliberate test bugs | | 15 caught by their tests (M55 and M57 by a second test), 1 (M56) proved equivalent, none waived; the earlier figure of 16 caught counted three survivors as caught (see `doc/verification.rst`) | `make mutants` |
 | line and branch coverage of `rtl/ec/`, ten top-level tests and the multiplier bench | 90% | 98.9% of lines, 96.1% of branches; 28 of 48 cover-point bins | `make ec-coverage` (outside CI) |
 
 The testbench's results match Python's `cryptography` package (X25519, and
@@ -353,11 +353,6 @@ After lint and elaboration the checks run side by side.
   millions of tests, are above 4.5 (5.90 on a register bit of the mask generator's state, 5.06 on a probe pair); `doc/sampler.rst` gives the
   reasoning. The register file, the mask generator and the uniform source get
   no glitch-extended probe of their own.
-- Masked sampler, deliberate test bugs: the refresh removed (M39) is not
-  caught. It opens no first-order leak, which the exact check of the adder
-  shows for every probe, and the full leakage run on the mutant finds none
-  either. The refresh is kept as a margin, and `doc/sampler.rst` gives the
-  reasoning.
 - Lattice engine layout: each path between two units is split between their
   layouts at a handover time, so the layouts together bound it, and minimum
   port delays give no hold credit (`syn/pnr/constraint.sdc`). With these
