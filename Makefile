@@ -940,16 +940,18 @@ ec-unit: $(EC_UNIT_LOGS)
 EC_COVERAGE_DIR   := $(EC_DIR)/coverage
 EC_COVERAGE_MODEL := $(EC_COVERAGE_DIR)/obj/tb_top
 EC_COVERAGE_TESTS ?= outcomes invalid_points x25519_u_edges registers busy_access clear \
-                     reset_busy entropy_stall backpressure abort_p256 abort_p384 abort_x25519 \
-                     abort_phases_p256 abort_phases_x25519 fault_mul fault_add fault_load \
-                     fault_ecc fault_ecc_single fault_write_addr fault_sequencer fault_scalar \
-                     fault_coherence fault_watchdog fault_entropy fault_operand_ecc \
-                     fault_operand_single fault_f1_conversion fault_f2_data fault_f2_strobe \
-                     fault_f5_accept fault_retry fault_read_addr
+                     status_busy_done reset_busy entropy_stall backpressure abort_p256 \
+                     abort_p384 abort_x25519 abort_phases_p256 abort_phases_x25519 fault_mul \
+                     fault_mul_row fault_add fault_load fault_ecc fault_ecc_single \
+                     fault_write_addr fault_sequencer fault_scalar fault_coherence \
+                     fault_watchdog fault_entropy fault_operand_ecc fault_operand_single \
+                     fault_f1_conversion fault_f2_data fault_f2_strobe fault_f5_accept \
+                     fault_retry fault_read_addr
 
-# The vector lists, random operations, targets and the campaign are left out,
-# because in Verilator each of them runs for half an hour or more. They run
-# the same commands as the tests above on more operands.
+# The vector lists, random operations, result_words, targets and the campaign
+# are left out, because in Verilator each of them runs several times as long
+# as the tests above, with the same commands on more operands. The model's
+# self-test drives nothing into the RTL.
 
 $(EC_COVERAGE_MODEL):
 	@mkdir -p $(EC_COVERAGE_DIR)/runs
