@@ -10,7 +10,7 @@ companion blocks, each usable alone: a first-order masked sampler (see
 [Masked sampler](#masked-sampler)) and a fault-checked elliptic-curve engine
 (see [Elliptic-curve engine](#elliptic-curve-engine)).
 
-This is release 1.2 of the repository. It holds release 1.0 of the lattice
+This is release 1.3 of the repository. It holds release 1.0 of the lattice
 engine and of the masked sampler, and release 1.1 of the elliptic-curve
 engine, whose ID register reads 0x45430101.
 
@@ -303,7 +303,7 @@ to the rise of `irq_o`, with entropy valid in every cycle.
 | sequencing proofs: no issue over a pending write, one write-back per issue, no RELEASE with a detection or an operation outstanding | proved | proved unbounded on a stand-in program; bounded to 17 cycles on the generated table; 11 of 11 cover points | `make ec-formal-ci` |
 | bounded write-back latency on the stand-in program | proved | proved unbounded | `make ec-formal` (live) |
 | planted faults: ten one-line faults and six deliberate test bugs | | 15 caught by their tests (M55 and M57 by a second test), 1 (M56) proved equivalent, none waived; the earlier figure of 16 caught counted three survivors as caught (see `doc/verification.rst`) | `make mutants` |
-| line and branch coverage of `rtl/ec/`, ten top-level tests and the multiplier bench | 90% | 98.9% of lines, 96.1% of branches; 28 of 48 cover-point bins | `make ec-coverage` (outside CI) |
+| line and branch coverage of `rtl/ec/`, 35 top-level tests and the multiplier bench | 90% | 99.3% of lines, 97.8% of branches; 40 of 48 cover-point bins | `make ec-coverage` (outside CI) |
 
 The testbench's results match Python's `cryptography` package (X25519, and
 ECDH and public keys on P-256 and P-384, over named seeds) and the RFC 7748
@@ -312,16 +312,17 @@ The program table's generator runs every program on an instruction model
 against Python integers, and every CHECK of the table is shown to end an
 operation (`make ec-test`, through `ec-prog`). Every top-level test also
 passes from a random register and RAM state before reset. The full campaign
-was run on the RTL of commit 9ccae32. The sequencer's row selects, the
-register file's assertions, the cover points and the register unit's BUSY
-changed after it, and it was not run again. The coverage figures are of the
-RTL before the register unit's BUSY change, and were not run again either.
+(39 minutes with three jobs) and the coverage run (88 minutes with three
+jobs) were run on the current RTL.
 
-`.ci/run` on a fresh clone of commit ac47393 with an empty HOME passed in
-25.4 minutes on 8 cores, with all three blocks and nothing else running, and
-gave the lattice engine's test, coverage, proof and mutant figures above
-again. The elliptic-curve engine's coverage and full campaign run outside CI.
-After lint and elaboration the checks run side by side.
+`.ci/run` on a fresh clone of commit 5408c14 with an empty HOME passed in
+46.6 minutes on 8 cores, with the elliptic-curve coverage run of three jobs
+beside it, and gave the test, coverage, proof and mutant figures above again,
+with every row of the mutant table run and proved where it survives its
+tests. The run of commit ac47393, before the mutant proofs, took 25.4 minutes
+with nothing else running. The elliptic-curve engine's coverage and full
+campaign run outside CI. After lint and elaboration the checks run side by
+side.
 
 ## Known issues
 
@@ -384,13 +385,13 @@ After lint and elaboration the checks run side by side.
 - Elliptic-curve engine, sign-off: only synthesis was run (`make
   ec-synth-met`, once). Layout, the equivalence of the synthesized and routed
   netlists and a netlist test from unknown values have no make target yet.
-- Elliptic-curve engine, coverage: `make ec-coverage` runs in Verilator at
-  about 650 cycles a second on a loaded machine, so it is outside CI, and its
-  figures come from ten of its tests. Twenty of the 48 cover-point bins were
-  not hit there: most are reached by tests that were left out of that run,
-  but FAULT on P-256 KEYGEN and on P-384, a detection during the retry, and
-  the CONVERSION, INVERSE, OUTPUT and READBACK causes are reached by no
-  directed test, so the target fails.
+- Elliptic-curve engine, coverage: `make ec-coverage` takes about an hour
+  and a half in Verilator, so it is outside CI, and it leaves out the vector
+  lists, random operations, result_words, the targets and the campaign.
+  Eight of the 48 cover-point bins are not hit: FAULT on P-256 KEYGEN, P-384
+  KEYGEN and P-384 ECDH, a retry not taken after a second detection, and the
+  CONVERSION, INVERSE, OUTPUT and READBACK causes. No directed test reaches
+  them, so the target fails.
 - Elliptic-curve engine, proofs: the three sequencing properties are proved
   unbounded on a short stand-in program that uses every instruction kind, and
   only to 17 cycles on the generated program table, which takes each command
