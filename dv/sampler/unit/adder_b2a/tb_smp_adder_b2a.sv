@@ -75,10 +75,6 @@ module tb_smp_adder_b2a;
   int unsigned zero_beats;
   int unsigned zero_percent;  // zero beats among the random ones
 
-  function automatic int unsigned ones(logic [GroupBits-1:0] bits);
-    return int'(bits[0]) + int'(bits[1]) + int'(bits[2]);
-  endfunction
-
   // One cycle: offer a group or a bubble, advance or hold, and check what leaves
   task automatic step(bit offer, smp_group_t value_a_b, smp_group_t mask, bit hold);
     smp_ctrl_t ctrl;
@@ -135,18 +131,6 @@ module tb_smp_adder_b2a;
             "q %0d: shares %0d, %0d left with no valid coefficient", q, c0, c1));
     end
   endtask
-
-  // A group of a and b bits; at eta 2 the third bits are zero in both shares
-  function automatic smp_group_t make_group(int unsigned bits, bit eta3);
-    smp_group_t value;
-    value.a = GroupBits'(bits);
-    value.b = GroupBits'(bits >> GroupBits);
-    if (!eta3) begin
-      value.a[2] = 1'b0;
-      value.b[2] = 1'b0;
-    end
-    return value;
-  endfunction
 
   task automatic drain();
     repeat (FlushCycles) step(0, '0, '0, 0);

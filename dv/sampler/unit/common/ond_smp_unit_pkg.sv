@@ -37,6 +37,23 @@ package ond_smp_unit_pkg;
     return length;
   endfunction
 
+  // Set bits of one group of a or b
+  function automatic int unsigned ones(logic [GroupBits-1:0] bits);
+    return int'(bits[0]) + int'(bits[1]) + int'(bits[2]);
+  endfunction
+
+  // A group of a and b bits; at eta 2 the third bits are zero in both shares
+  function automatic smp_group_t make_group(int unsigned bits, bit eta3);
+    smp_group_t value;
+    value.a = GroupBits'(bits);
+    value.b = GroupBits'(bits >> GroupBits);
+    if (!eta3) begin
+      value.a[2] = 1'b0;
+      value.b[2] = 1'b0;
+    end
+    return value;
+  endfunction
+
   // Configuration as the registers derive it from q when ENABLE is accepted
   function automatic smp_cfg_t make_cfg(u64_t q, bit eta3 = 1'b0, int unsigned log_n = MinLogN);
     smp_cfg_t value;

@@ -118,10 +118,6 @@ module tb_popcount;
   int unsigned held_full;
   int unsigned resets;
 
-  function automatic int unsigned ones(logic [GroupBits-1:0] bits);
-    return int'(bits[0]) + int'(bits[1]) + int'(bits[2]);
-  endfunction
-
   function automatic stage_t empty_stage(stage_state_e state);
     stage_t stage;
     stage.state = state;
@@ -150,18 +146,6 @@ module tb_popcount;
     if (ctrl.zero) ctrl.error = rng.chance(50) ? SmpErrShort : SmpErrAbort;
     else if (rng.chance(5)) ctrl.error = SmpErrLong;
     return ctrl;
-  endfunction
-
-  // A group of a and b bits; at eta 2 the third bits are zero in both shares
-  function automatic smp_group_t make_group(int unsigned bits, bit eta3);
-    smp_group_t value;
-    value.a = GroupBits'(bits);
-    value.b = GroupBits'(bits >> GroupBits);
-    if (!eta3) begin
-      value.a[2] = 1'b0;
-      value.b[2] = 1'b0;
-    end
-    return value;
   endfunction
 
   function automatic coef_t other_mask(coef_t mask);
