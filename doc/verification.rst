@@ -586,8 +586,8 @@ elliptic curve  16    15 (M55 by result_words, M57 by fault_watchdog)     M56   
 ==============  ====  ==================================================  ==================  ======
 
 ``make mutants`` runs the whole table and prints these counts, and no row is
-listed as a known survivor. Of the figures, those of M35 to M38 and M40 come
-from the leakage test, the rest from one run of every other row on this RTL.
+listed as a known survivor. The figures are from the ``.ci/run`` of commit
+a832e6c.
 
 A row that survives all its tests and is listed in ``dv/mutants/proved.txt``
 is proved in its copy by ``make mutant-proof``. Each top named for the row is
@@ -598,16 +598,16 @@ instance of the changed module. An undecided proof or one over its budget
 (600 s a top) fails the row.
 
 ======  =====================================================  ============================  ========
-row     fault                                                  tops proved                   time
+row     fault                                                  tops proved                   time in CI
 ======  =====================================================  ============================  ========
-M13     the part-select of ``valid_q`` in the Montgomery       large ``ond_bfly_array`` and  273 s
+M13     the part-select of ``valid_q`` in the Montgomery       large ``ond_bfly_array`` and  367 s
         multiplier widened past its top, which the             ``ond_checker``, which hold
         assignment cuts back to the same bits                  every instance
-M18     ``rd_conflict`` never set in the scratchpad, which     large ``ond_scratchpad``      82 s
+M18     ``rd_conflict`` never set in the scratchpad, which     large ``ond_scratchpad``      112 s
         only the ``ReadBankConflict`` assertion reads
-M48     two more entries of the sampler's ``out_s1_q``,        ``ond_smp_top``               32 s
+M48     two more entries of the sampler's ``out_s1_q``,        ``ond_smp_top``               29 s
         written only with zero and never read
-M56     the part-select of ``candidate_q`` in the entropy      ``ond_ec_rng``                9 s
+M56     the part-select of ``candidate_q`` in the entropy      ``ond_ec_rng``                4 s
         unit widened, cut back to one row on assignment
 ======  =====================================================  ============================  ========
 

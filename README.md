@@ -315,14 +315,13 @@ passes from a random register and RAM state before reset. The full campaign
 (39 minutes with three jobs) and the coverage run (88 minutes with three
 jobs) were run on the current RTL.
 
-`.ci/run` on a fresh clone of commit 5408c14 with an empty HOME passed in
-46.6 minutes on 8 cores, with the elliptic-curve coverage run of three jobs
-beside it, and gave the test, coverage, proof and mutant figures above again,
-with every row of the mutant table run and proved where it survives its
-tests. The run of commit ac47393, before the mutant proofs, took 25.4 minutes
-with nothing else running. The elliptic-curve engine's coverage and full
-campaign run outside CI. After lint and elaboration the checks run side by
-side.
+`.ci/run` on a fresh clone of commit a832e6c with an empty HOME passed in
+31.4 minutes on 8 cores with nothing else running, a little over the half
+hour that CI aims at, and gave the test, coverage, proof and mutant figures
+above again, with every row of the mutant table run and proved where it
+survives its tests. The run of commit ac47393, before the mutant proofs, took
+25.4 minutes. The elliptic-curve engine's coverage and full campaign run
+outside CI. After lint and elaboration the checks run side by side.
 
 ## Known issues
 
